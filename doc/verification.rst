@@ -1,0 +1,107 @@
+Verification plan
+=================
+
+Approach
+--------
+
+* Every unit has a self-checking unit testbench; the block has a top-level
+  testbench with bus-functional models as modules (AXI4-Lite master,
+  AXI4-Stream source, output and IRQ monitors).
+* Expected values come from ``tests/model`` (NumPy, bit-exact to this
+  specification) or from an independent model written in the testbench from
+  this specification, never from the RTL. Each unit's model and tests are
+  written by someone other than its designer.
+* The same testbenches run in Verilator 5.052 (random initial state:
+  ``--x-initial unique``, ``+verilator+rand+reset+2``, concurrent SVA on) and
+  Icarus 13 (X start, immediate assertions only; the concurrent SVA in the
+  RTL sits behind ``FEED_SVA``, which the Icarus build leaves undefined).
+* Directed and random tests on fixed seeds (``SEEDS``, default 1 2 3), bad
+  input, reset of each domain in operation, a cycle watchdog in every
+  testbench.
+* ``make test`` runs all of it; a known failing test is listed in
+  ``tests/known_issues.txt`` and in the README.
+
+Unit tests
+----------
+
+.. table::
+
+   ==================  ========================================================
+   Test                Covers
+   ==================  ========================================================
+   ``sync``            reset synchronizer stretch and async assertion; 2- and
+                       3-stage bit synchronizer
+   ``cdc_handshake``   random payloads and random overlapping resets of both
+                       sides at 400/50 and 50/400 MHz; no torn capture; pending
+                       transfer completes after a destination reset; watchdog
+   ``cdc_fifo``        beat scoreboard across random resets of either side,
+                       long full phases, random gaps; no loss, duplicate or
+                       reorder after resume; flags while not resumed
+   ``timebase``        rollover 23:59:59 to 00:00:00, divisor change, set while
+                       counting, command against tick, reset mid-count,
+                       snapshots through C2 (no torn value) and commands
+                       through C3
+   ``stream_rx``       registered tready, full rate, backpressure, random
+                       tvalid gaps, sample-domain reset during traffic
+   ``divider``         random and corner operands against integer division,
+                       latency bound
+   ``axil_slave``      AW/W orders, both channels in flight, B/R backpressure,
+                       response pass-through, random ready/valid timing
+   ``sched_table``     scrub after reset, bus against scanner arbitration,
+                       same-cycle ON/OFF read, bus write clears STATE
+   ``scheduler``       every skip reason, window cases (on < off, wrap, on =
+                       off), fuzzy latch and effective duration against the
+                       model, latch clear cases, overrun, scan length bound,
+                       bus write during a scan
+   ``sense``           channel map, each fault cause and its latency,
+                       recovery count, median, scaling saturation, IIR,
+                       against the model on random streams
+   ``fuzzy``           degrees, rule grid, defuzzification against the model
+                       on random points and random parameter sets, no-rule
+                       case, commit between inferences, latency bound
+   ``outputs``         mode, safe level and validity combinations
+   ==================  ========================================================
+
+Top-level tests
+---------------
+
+.. table::
+
+   ===================  =========================================================
+   Test                 Covers
+   ===================  =========================================================
+   ``top_schedule``     timed and fuzzy entries programmed over AXI4-Lite, time
+                        set through C3 with a short divisor, every
+                        ``o_feed_en`` edge checked against the model at its
+                        second; entry with mismatched IDs (skipped), entry
+                        with on = off (never on), entry across 23:59:59 to
+                        midnight, table write while the scanner runs
+   ``top_fuzzy``        at least 1000 random temperature and oxygen points
+                        streamed; feed percentage in use against the model;
+                        prints the largest error in LSB (target 1)
+   ``top_time``         back-to-back TIME_NOW reads with a short divisor,
+                        across 23:59:59 to midnight; prints the torn-read
+                        count (target 0)
+   ``top_faults``       rail, loop below 4 mA, spike, stale on each input:
+                        latency in samples (target 8), SAFE_FEED forced, IRQ
+   ``top_resets``       reset of each domain during traffic, timebase reset in
+                        the middle of an active entry; stream backpressure
+   ``top_regs``         register map: reset values, RW/RO/W1C, WSTRB, every
+                        SLVERR case
+   ===================  =========================================================
+
+Cover points
+------------
+
+Each is counted by the test named and printed; a count of zero fails it.
+
+* rollover 23:59:59 to 00:00:00 (``timebase``, ``top_time``,
+  ``top_schedule``)
+* entry with on = off (``scheduler``, ``top_schedule``)
+* stream backpressure: ``tready`` low with ``tvalid`` high (``stream_rx``,
+  ``top_resets``)
+* timebase reset in the middle of an active entry (``top_resets``)
+* reset of each domain during traffic (``cdc_*``, ``top_resets``)
+* every skip reason (``scheduler``)
+* every fault cause on each input (``sense``, ``top_faults``)
+* C3 busy rejection (``top_regs``)
