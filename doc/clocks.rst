@@ -120,13 +120,16 @@ the first ``o_dst_valid``.
 
 ::
 
-   src_clk   _/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_
-   valid&rdy ___/~~~\___________________________________________
-   hold      ===X=A=====================================X=B=====
-   req       ___/~~~~~~~~~~~~~~~~~~~~~~\____________________/~~~
-   ack(dst)  ___________/~~~~~~~~~~~~~~~~~~~~~~~~~\_____________
-   dst_valid ___________/~\_____________________________________
-   dst_data  ===========X=A=================================
+   src_clk   _/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_/~\_
+   valid&rdy ___/~~~\_______________________________________/~~~\___
+   hold      ===X=A===========================================X=B=====
+   req       ___/~~~~~~~~~~~~~~~~~~~~~~\______________________/~~~~~~~
+   ack(dst)  ___________/~~~~~~~~~~~~~~~~~~~~~~~~~\_________________
+   dst_valid ___________/~\_________________________________________
+   dst_data  ===========X=A===========================================
+
+A load and the rise of ``req`` happen in the same source cycle; the next
+load waits until the synchronized ``ack`` has fallen.
 
 Reset cases:
 
@@ -158,10 +161,51 @@ that resets always holds ``req`` low long enough for the destination to see
 it low before a new payload is loaded, so the destination never captures
 while ``hold`` changes.
 
-Throughput. One transfer takes two synchronizer delays in each direction. For
-C2 (50 MHz source, 400 MHz destination) a round trip is below 60 timebase-side
-nanoseconds plus 8 core cycles, so snapshots arrive at least every 200 ns. For
-C3 the round trip is below 8 timebase cycles plus 8 core cycles (200 ns).
+Each reset case drawn (``(int)`` is the domain's internal reset from
+``feed_rst_sync``):
+
+::
+
+   Source reset during a transfer, before the destination has seen req
+   src reset (int) ~~~~~~\______________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   guard           =done=X=0=============X=1=X=2=X=done=======================
+   req             ___/~~~\________________________/~~~~~~~~~~~~~~~~\_________
+   hold            ===X=A==========================X=B========================
+   req at dst      _____/?\_________________________________/~~~~~~~~~~~\_____
+   ack             _______/?\_________________________________/~~~~~~~~~~~\___
+   dst_valid       _______/?\_________________________________/~\_____________
+   ("?": the short req pulse may or may not be seen; if it is, A is captured
+   intact because hold is not reset; the next load waits for the guard)
+
+   Destination reset before capture: the pending transfer completes
+   req             ___/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\__________
+   hold            ===X=A=====================================================
+   dst reset (int) ~~~~~\_____________________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   req at dst      _____________________________/~~~~~~~~~~~~~~~~~~\_______
+   ack             _______________________________/~~~~~~~~~~~~~~~~~~~\____
+   dst_valid       _______________________________/~\______________________
+   ack at src      ____________________________________/~~~~~~~~~~~~~~~~\__
+
+   Destination reset after capture: A may be captured a second time
+   req             ___/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\_____________
+   dst reset (int) ~~~~~~~~~~~~\______________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   ack             _______/~~~~~\____________________/~~~~~~~~~~~\__________
+   dst_valid       _______/~\________________________/~\____________________
+   (if the source saw ack before the reset it has lowered req and the pair
+   is idle; otherwise A is captured again after the reset)
+
+   Both sides reset at once: the payload in flight is lost
+   src reset (int) ~~~\_____________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   dst reset (int) ~~~~~\______________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   req             _/~~~\________________________/~~~~~~~~~~~~~\_____________
+   ack             ________________________________/~~~~~~~~~~~~~~~\_________
+   (the first load after the reset follows the source guard)
+
+Throughput. One transfer passes two synchronizers in each direction. For C2
+(50 MHz source, 400 MHz destination) a round trip takes about six timebase
+cycles plus six core cycles and never more than eight of each (at most
+180 ns), so a snapshot arrives at least every 200 ns. For C3 the round trip
+is below 8 timebase cycles plus 8 core cycles (180 ns).
 
 Sample FIFO (C1)
 ----------------
@@ -211,13 +255,39 @@ crossed to the other side through ``feed_sync_bit``.
 
 ::
 
-   wr_rst_n   ~~~\______/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-   wr rr      ~~~~~~~~~~~~~~~~~~~~~~~~~~\__________________________
-   rd sees rr ____/~~~~~~~~~~~~~~~~~~~~~~~~~~~\____________________
-   rd fa      ______/~~~~~~~~~~~~~~~~~~~~~~~~~~\___________________
-   wr sees fa ________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\______________
-   wr_ready   ___________________________________________/~~~~~~~~
-   rd_valid   ________________________________________(data)_______
+   Write side reset (read side keeps running)
+   wr reset (int)  ~~~\__________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   rd sees rr      ____/~~~~~~~~~~~~~~~~~~~~~~~\_____________________________
+   rd fa           _____/~~~~~~~~~~~~~~~~~~~~~~~\____________________________
+   wr sees fa      _______/~~~~~~~~~~~~~~~~~~~~~~~~~\________________________
+   wr rr           ~~~~~~~~~~~~~~~~\__________________________________________
+   wr_ready        ___________________________________/~~~~~~~~~~~~~~~~~~~~~~
+   wr_valid        _________________________________________/~~~\___________
+   rd_valid        _________________________________________________/~~~\___
+   (wr rr clears one cycle after the side is out of reset and sees fa; the
+   read side resumes when it no longer sees rr, the write side when it no
+   longer sees fa; the first beat read is the first beat written after that)
+
+   Read side reset (write side keeps running)
+   rd reset (int)  ~~~\__________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   rd rr           ~~~~~~~~~~~~~~~~~~\_______________________________________
+   wr sees rr      ____/~~~~~~~~~~~~~~~~~~~~~\_______________________________
+   wr fa           _____/~~~~~~~~~~~~~~~~~~~~~\______________________________
+   wr_ready        ~~~~\_______________________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   rd sees fa      _______/~~~~~~~~~~~~~~~~~~~~~~~\__________________________
+   rd_valid        ~~~\__________________________________/~~ (first beat
+                                                            written after
+                                                            wr_ready rose)
+
+   Both sides reset, in any order or overlap
+   wr reset (int)  ~~~\__________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   rd reset (int)  ~~~~~~\_____________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   wr rr / rd rr   ~~~~~~~~~~~~~~~~~~~~~~~~\__________________________________
+   wr fa / rd fa   ____________/~~~~~~~~~~~~~~~~\_____________________________
+   wr_ready        ~~~\___________________________/~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   rd_valid        ~~~\________________________________/~~ (new beats only)
+   (each rr stays set until that side, out of reset, sees the far fa; both
+   restart from pointer zero)
 
 Guarantees (tested in the unit testbench, properties in the RTL):
 
@@ -225,8 +295,9 @@ Guarantees (tested in the unit testbench, properties in the RTL):
   last resumed, with no loss, duplicate or reorder;
 * beats in flight at a reset of either side are discarded whole: a beat is
   either delivered intact or not at all;
-* both sides resume from pointer zero together; no deadlock for any order or
-  overlap of the two resets;
+* both sides restart from pointer zero; the side that was not reset may
+  resume a few cycles earlier, and beats it writes then are kept; no
+  deadlock for any order or overlap of the two resets;
 * no write when full, no read when empty; one gray bit changes per pointer
   step.
 
@@ -238,10 +309,13 @@ dropped.
 Timing constraints
 ------------------
 
-``flow/feed_ctrl.sdc`` declares the three clocks as asynchronous clock groups.
-The payload paths of C1 (register file read data into the read-side output
-register), C2 and C3 (holding register into the capture register) get a
-``set_max_delay`` of one destination clock period, datapath only, so that the
-payload settles before the synchronized control bit enables the capture. All
-inputs and outputs carry input and output delays of 20 % of their clock
-period relative to their domain clock.
+The three clocks are unrelated. ``flow/feed_ctrl.sdc`` gives every path
+between two clocks (the payload paths of C1, C2 and C3 and the first stage of
+each synchronizer) a ``set_max_delay`` of one destination clock period with
+``-ignore_clock_latency`` and no hold check, so that a payload settles before
+the synchronized control bit enables its capture. It does not use
+``set_clock_groups``, which OpenSTA ranks above a max delay and would leave
+the payload paths unconstrained. The raw reset inputs are false paths; they
+enter only through ``feed_rst_sync``. All other inputs and outputs carry input
+and output delays of 20 % of their clock period relative to their domain
+clock.

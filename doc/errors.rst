@@ -23,5 +23,10 @@ Resets in operation and errors
    no rule fired, faulted    SAFE_FEED used                                STATUS, SAFE_FEED IRQ
    input
    command while C3 busy     SLVERR, nothing changes                       CMD_ERR
+   unmapped address, write   SLVERR, nothing changes                       ``bresp``/``rresp``
+   to a read-only register,
+   partial-strobe table
+   write, out-of-range
+   TIME_SET or PRESCALE
    bad commit                active set unchanged                          COMMIT_ERR
    ========================  ============================================  ===========================

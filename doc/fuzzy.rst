@@ -97,7 +97,12 @@ completed inference (``valid = 0`` after reset until the first one). The
 feed percentage *in use*:
 
 ``FP_in_use = FP`` when the temperature and oxygen inputs are both healthy
-(now), the last inference is valid and it fired; otherwise ``SAFE_FEED``.
+now and were both healthy when the inference that produced ``FP`` started,
+the last inference is valid and it fired; otherwise ``SAFE_FEED``. The
+second condition matters because an inference takes up to a few hundred
+core cycles while samples can arrive every four: an input may recover
+during an inference that started on its faulted value, and that result must
+not be used.
 
 ``safe_active`` (status bit and top-level output) is 1 when ``SAFE_FEED`` is
 in use; its rising edge sets the ``SAFE_FEED`` IRQ bit. ``SAFE_FEED`` is a
@@ -120,6 +125,8 @@ that the bus writes and reads. Writing 1 to ``FZ_COMMIT`` requests a commit:
    ``feed_fuzzy`` copies it to the active set when idle (between
    inferences), answers ``commit_done``, and starts an inference.
 
+The staging set is copied when ``FZ_COMMIT`` is written; writes to the
+staging registers after that do not affect the pending commit.
 ``COMMIT_PEND`` in STATUS is 1 from the write to the end of the commit. A
 commit request while one is pending is ignored.
 

@@ -58,13 +58,13 @@ Performance figures of the block (also the specification's):
 
 .. table::
 
-   ===============================================  =====================
-   Figure                                           Value
-   ===============================================  =====================
-   stream acceptance                                one beat per sample
-                                                    clock while not full
-   scan length, no bus traffic                      <= 528 core cycles
-   smallest prescaler divisor with no missed second 100
-   inference latency                                <= 400 core cycles
-   time-valid loss after timebase stop              <= 1024 core cycles
-   ===============================================  =====================
+   =================================================  =====================
+   Figure                                             Value
+   =================================================  =====================
+   stream acceptance                                  one beat per sample
+                                                      clock while not full
+   scan length, no bus traffic                        <= 528 core cycles
+   smallest prescaler divisor with no missed second   100
+   inference latency                                  <= 400 core cycles
+   time-valid loss after timebase stop                <= 1024 core cycles
+   =================================================  =====================

@@ -77,7 +77,14 @@ Counters are 32 bits and saturate at all ones.
 reset (reset values as shown); the timebase keeps its own time and divisor
 across a core reset, so after a core reset ``PRESCALE`` reads its reset value
 even if the timebase runs with another divisor. Write the divisor again
-after a core reset to make them agree.
+after a core reset to make them agree. A timebase reset returns the divisor
+to one second while ``PRESCALE`` still reads the last value written: after
+``TIME_LOST`` with ``STATUS.TIME_SET = 0``, write ``PRESCALE`` and
+``TIME_SET`` again.
+
+Sticky IRQ bits whose cause persists (``SKIP`` on every scan that skips an
+entry, ``T_FAULT``/``O_FAULT`` on every faulty sample) are set again at once
+after a W1C clear; clear the cause first.
 
 Sensor block (per input, base 0x100 + 0x20 i)
 ---------------------------------------------

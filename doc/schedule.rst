@@ -82,7 +82,8 @@ Fuzzy entries and the latch
 ---------------------------
 
 A fuzzy entry (ID 2) runs for a fraction of its programmed window: the feed
-percentage ``FP`` (UQ1.15, 0..32768) in use when the window opens.
+percentage ``FP`` (UQ1.15, 0..32768) in use at the start of the scan in which
+the window opens.
 
 * ``dur = (off - on) mod 86400`` (0 when on = off).
 * ``eff = (dur * FP + 16384) >> 15`` (round half up; ``eff <= dur``).
@@ -96,7 +97,7 @@ Per scan, for a valid fuzzy entry with state ``{latched, eff_off_s}``:
    latched     window(on, off, t)      State written                Active
    ==========  ======================  ===========================  ==========================
    0           0                       none                         0
-   0           1                       ``{1, eff_off}`` (FP now)    ``window(on, eff_off, t)``
+   0           1                       ``{1, eff_off}`` (scan FP)   ``window(on, eff_off, t)``
    1           1                       none                         ``window(on, eff_off_s, t)``
    1           0                       ``0`` (latch cleared)        0
    ==========  ======================  ===========================  ==========================
@@ -115,7 +116,8 @@ Scan
 Triggers. The scanner starts a scan when it is idle and the current time or
 time-valid differs from those of the last scan (a new second, a time set, a
 change of validity), and after the table scrub that follows a core reset.
-Time and valid are sampled at scan start and used for the whole scan.
+Time, time valid and the feed percentage in use are sampled at scan start and
+used for the whole scan.
 
 A scan reads entries 0 to 255 in order. For each entry the scanner reads ON,
 OFF and STATE of that entry in the same cycle (one read of each RAM), so an
@@ -134,7 +136,9 @@ table port for one cycle, so an entry that writes costs one extra cycle. A
 bus access to the table also takes the port for one cycle. Without bus
 traffic a scan takes at most ``SCAN_CYCLES_MAX = 2 * 256 + 16 = 528`` core
 cycles (1.32 us) from start to vector commit; each bus table access during a
-scan adds at most one cycle.
+scan adds at most one cycle. The register block issues at most one table
+access every seven core cycles, so under continuous bus traffic a scan takes
+at most about 616 cycles (1.54 us).
 
 In-flight hazard. A bus write to entry ``n`` after the scanner read entry
 ``n`` and before it wrote its STATE cancels that STATE write (the bus write
@@ -143,7 +147,9 @@ has already cleared STATE); the entry is re-evaluated on the next scan.
 Smallest divisor without missed seconds. A second lasts ``divisor``
 timebase cycles (20 ns each). The time reaches the core within 200 ns and a
 scan takes at most 1.32 us, so with ``divisor >= 100`` (2.0 us per
-second) every second is scanned and no overrun occurs without bus traffic.
+second) every second is scanned and no overrun occurs, with or without bus
+traffic: new seconds arrive at least 2.0 us - 0.16 us = 1.84 us apart at the
+core, more than the 1.54 us scan under traffic.
 The specification's figure is ``PRESCALE_NO_SKIP = 100``.
 
 Table RAMs and arbitration

@@ -57,8 +57,11 @@ All checks work on codes, per input, on each sample of that input.
           next sample counts toward recovery             last sample
    =====  =============================================  ===================
 
-Every cause is flagged within two samples of its onset (stale: within the
-loadable cycle limit), inside the specification's target of eight samples.
+RAIL, LOOP and SPIKE are flagged within two samples of their onset, inside
+the specification's target of eight samples. STALE has no sample to count
+by: it is flagged ``STALE_LIMIT`` core cycles after the last sample of the
+input (10 ms by default), and after a core reset ``STALE_LIMIT`` cycles after
+the reset if the input delivers nothing (the reset counts as a sample).
 
 Fault state. Each input has a ``faulted`` flag and a clean-sample counter.
 An arrival (sample ``k``) is *clean* when sample ``k`` passes RAIL and LOOP
@@ -92,6 +95,11 @@ and ``RECOVER`` clean samples refill the window.
   (0 = no smoothing; the reference's averaging filter is ``IIR_SHIFT = 1``).
   The published value is ``acc >>> 8`` (floor). ``acc`` cannot leave the
   Q8.8 range because it moves toward ``x``.
+* The filter is not re-seeded when a fault ends, so faulty samples leave a
+  residue of ``(1 - 2^-IIR_SHIFT)^RECOVER`` of their deviation when the input
+  turns healthy: negligible at the defaults (``2^-16``), large for
+  ``IIR_SHIFT = 7`` with ``RECOVER = 16``. Choose ``RECOVER`` of at least
+  ``8 * 2^IIR_SHIFT`` samples when heavy smoothing is used.
 
 Each processed sample pulses ``update`` for its input after the value and
 ``healthy`` are updated. Latency from a beat at the FIFO output to the
@@ -108,9 +116,11 @@ scale.
   ``GAIN = 26880`` (6.5625 Q8.8 LSB per code, times 4096), ``OFFSET =
   -11520`` (-45.0). Code 4095 gives 59.97 degC.
 * Dissolved oxygen (reference III.1.5, 4-20 mA for 0-8 ppm into 125 ohm,
-  0.5-2.5 V): 4 mA is code 620.6, 20 mA code 3102.9. ``GAIN = 3379``
+  0.5-2.5 V): 4 mA is code 620.6, 20 mA code 3103.0. ``GAIN = 3379``
   (0.825 LSB per code, times 4096), ``OFFSET = -512`` (-2.0 ppm).
-  ``LOOP_MIN = 620``: a code below it means a loop current below 4 mA.
+  ``LOOP_MIN = 620``: a code below it means a loop current below 4 mA. A
+  genuine 0 ppm reading sits at this threshold; lower ``LOOP_MIN`` (for
+  example 590, 3.8 mA) if sensor noise trips it.
 
 .. table::
 

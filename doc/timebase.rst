@@ -29,15 +29,15 @@ Commands (C3 destination)
 
 .. table::
 
-   ================  ========================  ================================
-   op                value                     Effect
-   ================  ========================  ================================
-   ``SET_TIME`` (1)  ``value[16:0]`` = tod_t   time := value, prescaler count
-                                               := 0, ``time_set := 1``
-   ``SET_DIV`` (2)   ``value[25:0]`` = divisor divisor := value, prescaler
-                                               count := 0
-   ``NOP`` (0), 3    --                        ignored
-   ================  ========================  ================================
+   ================  =========================  ================================
+   op                value                      Effect
+   ================  =========================  ================================
+   ``SET_TIME`` (1)  ``value[16:0]`` = tod_t    time := value, prescaler count
+                                                := 0, ``time_set := 1``
+   ``SET_DIV`` (2)   ``value[25:0]`` = divisor  divisor := value, prescaler
+                                                count := 0
+   ``NOP`` (0), 3    --                         ignored
+   ================  =========================  ================================
 
 The core only issues ``SET_TIME`` with fields in range (hour < 24, minute < 60,
 second < 60) and ``SET_DIV`` with a divisor of at least 1 (the register block

@@ -45,7 +45,8 @@ feed_regs
 The register map, IRQ, configuration of every unit, the fuzzy staging set
 and commit check, the C3 command source, the core side of time (last
 snapshot, staleness timer, time valid, TIME_LOST), status and counters.
-Register reads are registered (one or two cycles); table accesses go to
+A register access answers three core cycles after the request (decode,
+execute, response, all registered); table accesses go to
 ``feed_sched_table`` and answer when it responds.
 
 Ports (besides clock and reset): the request/response port above; the table

@@ -62,6 +62,11 @@ Unit tests
    ``outputs``         mode, safe level and validity combinations
    ==================  ========================================================
 
+``feed_regs`` has no unit testbench of its own: its register map, responses
+and IRQ logic are exercised through the top level by ``top_regs``, its time
+handling by ``top_time`` and ``top_resets``, its fuzzy staging and commit by
+``top_fuzzy``.
+
 Top-level tests
 ---------------
 
@@ -105,3 +110,37 @@ Each is counted by the test named and printed; a count of zero fails it.
 * every skip reason (``scheduler``)
 * every fault cause on each input (``sense``, ``top_faults``)
 * C3 busy rejection (``top_regs``)
+* C3 command caught by a timebase reset and applied afterwards
+  (``top_resets``)
+* commit rejected by the consistency check (``top_regs``, ``fuzzy``)
+* scan overrun (``scheduler``)
+
+Release sign-off checks
+-----------------------
+
+Once every unit runs at the top level, three more make targets join the
+per-landing ones; ``make pnr`` runs outside it.
+
+.. table::
+
+   ============  ==============================================================
+   Target        Content
+   ============  ==============================================================
+   ``coverage``  Verilator line and branch coverage of the RTL over the whole
+                 test suite, at least 90 %, every exclusion with its reason;
+                 the cover points above
+   ``formal``    SymbiYosys proofs of the key control properties, each also
+                 written as concurrent SVA and run in Verilator: handshake
+                 sequencing and hold stability (C2, C3), FIFO no write when
+                 full, no read when empty, one gray bit per step, scrub before
+                 the table serves a port, outputs never unknown
+   ``mutants``   30 one-line RTL faults drawn once across the units, half in
+                 control logic, each applied to a copy and run against the
+                 test named in its table; a survivor gets a new test or an
+                 equivalence proof, at most two waived with a reason
+   ``pnr``       OpenROAD flow on ASAP7 at the three clocks: every net routed,
+                 no router DRC violation, no negative setup or hold slack at
+                 the slow and fast corners; the synthesized netlist passes one
+                 top-level test and, started from X in Icarus, leaves reset
+                 with every control output known
+   ============  ==============================================================
