@@ -1,0 +1,1 @@
+tests/unit/stream_rx/tb_stream_rx.sv
