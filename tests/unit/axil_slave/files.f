@@ -1,0 +1,1 @@
+tests/unit/axil_slave/tb_axil_slave.sv
