@@ -1,0 +1,1 @@
+tests/unit/sched_table/tb_sched_table.sv
