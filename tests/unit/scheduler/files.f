@@ -1,0 +1,1 @@
+tests/unit/scheduler/tb_scheduler.sv
