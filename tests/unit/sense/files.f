@@ -1,0 +1,1 @@
+tests/unit/sense/tb_sense.sv
