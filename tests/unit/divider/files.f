@@ -1,0 +1,1 @@
+tests/unit/divider/tb_divider.sv

@@ -1,0 +1,1 @@
+tests/unit/outputs/tb_outputs.sv
