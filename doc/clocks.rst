@@ -214,21 +214,23 @@ Sample FIFO (C1)
 
 .. table::
 
-   ==================  ====  =====  ===========================================
-   Port                Dir   Side   Meaning
-   ==================  ====  =====  ===========================================
-   ``i_wr_clk``        in    write
-   ``i_wr_rst_n``      in    write  synchronous, from the sample rst_sync
-   ``i_wr_valid``      in    write  a beat is offered
-   ``o_wr_ready``      out   write  registered; 0 while full or not resumed
-   ``i_wr_data``       in    write  ``WIDTH`` bits
-   ``o_wr_resumed``    out   write  registered; write side has resumed
-   ``i_rd_clk``        in    read
-   ``i_rd_rst_n``      in    read   synchronous, from the core rst_sync
-   ``o_rd_valid``      out   read   registered output holds a beat
-   ``i_rd_ready``      in    read   the consumer takes the beat
-   ``o_rd_data``       out   read   registered
-   ==================  ====  =====  ===========================================
+   ======================  ====  =====  ===========================================
+   Port                    Dir   Side   Meaning
+   ======================  ====  =====  ===========================================
+   ``i_wr_clk``            in    write
+   ``i_wr_rst_n``          in    write  synchronous, from the sample rst_sync
+   ``i_wr_valid``          in    write  a beat is offered
+   ``o_wr_ready``          out   write  registered; 0 while full or not resumed
+   ``i_wr_data``           in    write  ``WIDTH`` bits
+   ``o_wr_resumed``        out   write  registered; write side has resumed
+   ``o_wr_resumed_nxt``    out   write  next value of ``o_wr_resumed`` (from
+                                        write-side flops only)
+   ``i_rd_clk``            in    read
+   ``i_rd_rst_n``          in    read   synchronous, from the core rst_sync
+   ``o_rd_valid``          out   read   registered output holds a beat
+   ``i_rd_ready``          in    read   the consumer takes the beat
+   ``o_rd_data``           out   read   registered
+   ======================  ====  =====  ===========================================
 
 Storage is ``feed_regfile_2p`` (flop array behind a 1W1R wrapper: write port
 in the write domain, asynchronous-read port used by the read domain only at

@@ -102,7 +102,10 @@ the last inference is valid and it fired; otherwise ``SAFE_FEED``. The
 second condition matters because an inference takes up to a few hundred
 core cycles while samples can arrive every four: an input may recover
 during an inference that started on its faulted value, and that result must
-not be used.
+not be used. After both inputs turn healthy, SAFE_FEED therefore stays in use
+until an inference started after the recovery completes: at most
+``2 * INFER_CYCLES_MAX`` core cycles after the recovering sample's update
+(the run in progress, then the pending start that the update requested).
 
 ``safe_active`` (status bit and top-level output) is 1 when ``SAFE_FEED`` is
 in use; its rising edge sets the ``SAFE_FEED`` IRQ bit. ``SAFE_FEED`` is a
@@ -177,6 +180,7 @@ Unit ports
 input) and ``i_update`` per input from ``feed_sense``; ``i_commit``,
 ``i_stage`` (``fz_params_t``), ``o_commit_done`` (pulse); ``o_active``
 (``fz_params_t``, readback); ``o_busy``; ``o_result_valid``, ``o_fired``,
-``o_result`` (FP of the last inference); ``o_infer_done`` (pulse).
+``o_result`` (FP of the last inference); ``o_result_healthy`` (both inputs
+were healthy when that inference started); ``o_infer_done`` (pulse).
 The feed percentage in use and ``safe_active`` are formed in ``feed_regs``
 from these outputs, the healthy bits and ``SAFE_FEED``.

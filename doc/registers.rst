@@ -82,6 +82,10 @@ to one second while ``PRESCALE`` still reads the last value written: after
 ``TIME_LOST`` with ``STATUS.TIME_SET = 0``, write ``PRESCALE`` and
 ``TIME_SET`` again.
 
+A write to ``TIME_SET`` or ``PRESCALE`` always issues its command, with the
+register's value after the byte strobes are applied (all strobes low: the
+value kept).
+
 Sticky IRQ bits whose cause persists (``SKIP`` on every scan that skips an
 entry, ``T_FAULT``/``O_FAULT`` on every faulty sample) are set again at once
 after a W1C clear; clear the cause first.

@@ -62,6 +62,11 @@ the specification's target of eight samples. STALE has no sample to count
 by: it is flagged ``STALE_LIMIT`` core cycles after the last sample of the
 input (10 ms by default), and after a core reset ``STALE_LIMIT`` cycles after
 the reset if the input delivers nothing (the reset counts as a sample).
+Enabling the check (``STALE_LIMIT`` written from 0 to a nonzero value) also
+counts as a sample: a disabled check supervised nothing, so the first STALE
+can come ``STALE_LIMIT`` cycles after the write at the earliest. A change
+between two nonzero limits keeps counting from the last sample; the new limit
+applies one core cycle after the write.
 
 Fault state. Each input has a ``faulted`` flag and a clean-sample counter.
 An arrival (sample ``k``) is *clean* when sample ``k`` passes RAIL and LOOP

@@ -97,4 +97,6 @@ Ports: ``i_clk``, ``i_rst_n`` (sample domain), ``i_axis_tvalid``,
 ``o_axis_tready``, ``i_axis_tdata[15:0]``, ``i_axis_tuser[2:0]``,
 ``o_wr_valid``, ``i_wr_ready``, ``o_wr_data[18:0]`` (``{tuser, tdata}``),
 ``i_wr_resumed`` (FIFO write side resumed; the FIFO exports it as
-``o_wr_resumed``).
+``o_wr_resumed``) and ``i_wr_resumed_nxt`` (its next value, from
+``o_wr_resumed_nxt``), so that ``tready`` can be one flop that falls in the
+same cycle as the FIFO's resumed flag.

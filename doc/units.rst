@@ -55,7 +55,8 @@ bus port; ``i_snap_valid``, ``i_snap`` (``snapshot_t``, C2 destination);
 ``o_sense_cfg[N_INPUTS]``; ``i_sense``, ``i_cause_evt``, ``i_other_evt``
 from ``feed_sense``; ``o_fz_commit``, ``o_fz_stage``, ``i_fz_commit_done``,
 ``i_fz_active``, ``i_fz_busy``, ``i_fz_result_valid``, ``i_fz_fired``,
-``i_fz_result``, ``i_fz_infer_done`` for ``feed_fuzzy``; ``o_time``
+``i_fz_result``, ``i_fz_result_healthy``, ``i_fz_infer_done`` for
+``feed_fuzzy``; ``o_time``
 (``tod_t``), ``o_time_valid``, ``o_fp_in_use[15:0]``, ``o_safe_active``
 for the scheduler and the top; ``i_skip_evt[N_SKIP]``, ``i_overrun_evt``,
 ``i_scan_done``, ``i_scan_busy``, ``i_scrub_busy``, ``i_vec``,
@@ -72,8 +73,9 @@ The scanner of the schedule chapter. Ports: ``i_clk``, ``i_rst_n``;
 (``o_scn_valid``, ``o_scn_write``, ``o_scn_entry``, ``o_scn_wstate``,
 ``i_scn_ready``, ``i_scn_rvalid``, ``i_scn_rentry``, ``i_scn_on``,
 ``i_scn_off``, ``i_scn_state``) and ``i_bus_wr_valid``,
-``i_bus_wr_entry``; outputs ``o_vec[N_OUT]``, ``o_vec_valid`` (the vector
-of the last scan made with valid time; falls in the cycle after
+``i_bus_wr_entry``; outputs ``o_vec[N_OUT]`` (the vector committed by the
+last scan; all zero after a scan made while the time is invalid),
+``o_vec_valid`` (1 when that scan's time was valid; falls in the cycle after
 ``i_time_valid`` falls), ``o_skip_evt[N_SKIP]`` (one-cycle pulses),
 ``o_overrun_evt``, ``o_scan_done``, ``o_scan_busy``.
 

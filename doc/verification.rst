@@ -115,6 +115,45 @@ Each is counted by the test named and printed; a count of zero fails it.
 * commit rejected by the consistency check (``top_regs``, ``fuzzy``)
 * scan overrun (``scheduler``)
 
+Deliberate test bugs
+--------------------
+
+To show that a check can fail, one-line bugs were applied to copies of the
+RTL outside the repository (never to the product) and the named test was
+run on the copy. These are deliberate test bugs, not mutants of the
+sign-off campaign.
+
+.. table::
+
+   ==================  ==================================================  =====================
+   Test                Deliberate test bug (copy of the RTL)               Result
+   ==================  ==================================================  =====================
+   ``cdc_handshake``   holding register loaded every source cycle, also    caught in both
+                       while ``req`` is high (``hold_nxt = i_src_data``);  simulators, seed 1:
+                       Verilator run with the error limit raised past the  5540 torn captures of
+                       RTL's own hold-stable assertion                     8189, FAIL
+   ``top_schedule``    off time inside the window; OFF range check         all eight caught
+                       removed; no rounding of the effective duration;     (Icarus, seed 1)
+                       on = off rule removed; mode 3 as ON; bus write
+                       not clearing STATE; latch not cleared after its
+                       window; in-flight STATE-write cancel removed
+   ``top_faults``      RECOVER compare ``>=`` to ``>``; IRQ mask ignored;  all caught (Icarus,
+                       oxygen W1C on the temperature byte; spike compares  seed 1)
+                       ``>`` to ``>=`` and ``>=`` to ``>``; STALE enabled
+                       from 0 counting from the last sample
+   ``top_resets``      skid buffer not flushed while not resumed;          four caught; latch
+                       ``time_set`` not cleared by reset; CMD_BUSY         caught after a
+                       ignoring the crossing; time fields not reset;       midnight case was
+                       latch not cleared on invalid time; AUTO outputs     added; AUTO/time
+                       ignoring time valid                                 valid not caught
+   ``stream_rx``       five faults in ``feed_stream_rx`` (accept while     all caught
+                       tready low, tready from a gate, and others)
+   ``top_time``        a torn snapshot in ``feed_timebase``                caught
+   ``sense``           reset not restarting the STALE timer                caught
+   ``fuzzy``           idle engine copying the staging set; carry of the   all caught
+                       split accumulator dropped or skipped
+   ==================  ==================================================  =====================
+
 Release sign-off checks
 -----------------------
 
