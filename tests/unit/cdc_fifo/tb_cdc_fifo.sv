@@ -1,8 +1,7 @@
-// Unit test of feed_cdc_fifo: seven instances, every ordered pair of the 400,
-// 100 and 50 MHz domains at the product depth (the 100 -> 400 instance is C1)
-// and a depth-4 instance, each domain reset through feed_rst_sync as in the
-// top level. Phases: random traffic, full throughput, long backpressure,
-// random overlapping reset storms and directed reset orders; every phase ends
+// Unit test of feed_cdc_fifo: every ordered pair of the 400, 100 and 50 MHz
+// domains at the product depth (100 -> 400 is C1) and a depth-4 instance,
+// each reset through feed_rst_sync. Random traffic, full throughput, long
+// backpressure, reset storms and directed reset orders, each phase ending
 // with a drain check.
 `timescale 1ps / 1ps
 

@@ -1,9 +1,8 @@
-// One feed_cdc_fifo under test with a write-side source, a read-side sink and
-// a scoreboard built from the sample FIFO section of the clocks chapter:
-// beats accepted while both sides run are delivered once, in order, intact;
-// beats in flight at a reset of either side may be dropped, but only whole
-// and only until the flush reaches the far side; ready/valid are 0 while a
-// side is not resumed, and the pair resumes after any order of resets.
+// One feed_cdc_fifo with source, sink and scoreboard from the clocks chapter:
+// beats accepted while both sides run arrive once, in order, intact; beats
+// in flight at a reset may be dropped, only whole and only until the flush
+// reaches the far side; ready/valid are 0 while a side is not resumed, and
+// the pair resumes after any order of resets.
 `timescale 1ps / 1ps
 
 module tb_fifo_pair #(

@@ -1,10 +1,8 @@
-// Unit test of feed_scheduler on the real feed_sched_table (entries loaded
-// through the table's bus port). An independent model of the schedule
-// chapter predicts, per entry read by the scanner, the skip reason, the
-// active bit and the STATE write; the checker compares every scanner STATE
-// write, every skip pulse, the committed vector, o_vec_valid, overruns, the
-// scan order and the scan length bound. Durations come from the NumPy model
-// case file tests/cases/durations.txt as well as from the model below.
+// Unit test of feed_scheduler on the real feed_sched_table. A model of the
+// schedule chapter predicts, per entry scanned, the skip reason, the active
+// bit and the STATE write; every STATE write, skip pulse, committed vector,
+// overrun, the scan order and the scan length bound are checked. Durations
+// also come from the NumPy model's tests/cases/durations.txt.
 `timescale 1ns / 1ps
 
 module tb_scheduler;

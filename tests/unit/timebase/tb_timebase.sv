@@ -1,10 +1,8 @@
-// Unit test of feed_timebase. Part A drives the unit directly at 50 MHz:
-// reset values, rollovers, divisor changes and divisor 0, SET_TIME while
-// counting, commands in the tick cycle, resets mid-count, random commands,
-// against tb_timebase_model. Part B is the C2/C3 arrangement: commands from
-// a 400 MHz core through feed_cdc_handshake, snapshots back through another
-// with i_src_valid = 1; every snapshot seen in the core must be a value the
-// timebase held, in order (no torn time read), in range, +0/+1 s steps.
+// Unit test of feed_timebase. Part A drives it at 50 MHz against
+// tb_timebase_model: rollovers, divisor changes, SET_TIME while counting,
+// commands in the tick cycle, resets mid-count, random commands. Part B adds
+// the C2/C3 handshakes to a 400 MHz core: every snapshot is a value the
+// timebase held, in order, in range, in steps of 0 or 1 s (no torn read).
 `timescale 1ps / 1ps
 
 module tb_timebase;
