@@ -1,13 +1,18 @@
-# abate-feed build: lint, test, elab (see README for the targets).
+# abate-feed build: lint, test, elab, pnr (see README for the targets).
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 BUILD ?= build
 SEEDS ?= 1 2 3
-JOBS ?= $(shell nproc)
+VL_BUILD_JOBS ?= 2
+FLOW_HOME ?= /opt/orfs/flow
 
-# RTL present on disk, in file-list order.
+# RTL in file-list order (a listed file that is missing fails every target).
 RTL_LIST := rtl/feed_ctrl.f
-RTL := $(foreach f,$(shell cat $(RTL_LIST)),$(wildcard $(f)))
+RTL := $(shell cat $(RTL_LIST))
+MODULES := $(filter-out feed_pkg,$(basename $(notdir $(RTL))))
+TB_SV := $(sort $(wildcard tests/bfm/*.sv tests/bfm/*.svh tests/unit/*/*.sv tests/top/*/*.sv))
+TB_INC := $(wildcard tests/bfm/*.svh)
+RAM_MODEL := $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x32.sv
 
 # A test is a folder tests/unit/<name> or tests/top/<name> holding tb_<name>.sv
 # and files.f (its testbench sources, one path per line from the repo root).
@@ -17,49 +22,132 @@ test_dir = $(patsubst %/,%,$(filter %/$(1)/,$(TEST_DIRS)))
 test_src = $(shell cat $(call test_dir,$(1))/files.f)
 
 VL_FLAGS := --binary --timing --assert -DFEED_SVA -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -O1 --build-jobs 2 -CFLAGS -O1
+  --x-initial unique --x-assign unique -O1 --build-jobs $(VL_BUILD_JOBS) -CFLAGS -O1
 IV_FLAGS := -g2012
 
-.PHONY: all lint test elab clean $(addprefix test-,$(TESTS))
+.PHONY: all lint test elab cases pnr clean $(addprefix test-,$(TESTS))
 all: lint test elab
 
+# --- lint ------------------------------------------------------------------
+# Verilator -Wall with every module as top (simulation view with the SVA),
+# slang on the simulation and the synthesis view, Verible's format check on
+# RTL and testbenches, file by file (--verify checks one file per call).
+# Waivers sit in the source, each with its reason, except one: run with a
+# single module as top, Verilator reports every package constant that module
+# does not use; the feed_ctrl run checks the package.
+LINT_VLT := $(BUILD)/lint/unit.vlt
+lint:
+	@for t in verilator slang verible-verilog-format; do command -v $$t >/dev/null \
+	  || { echo "lint: FAIL, $$t not found"; exit 1; }; done
+	@test -n "$(MODULES)" || { echo "lint: FAIL, no RTL"; exit 1; }
+	@mkdir -p $(BUILD)/lint
+	@printf '`verilator_config\nlint_off -rule UNUSEDPARAM -file "*rtl/feed_pkg.sv"\n' > $(LINT_VLT)
+	@fail=""; vl=0; fmt=0; \
+	for m in $(MODULES); do \
+	  waiver=$(LINT_VLT); [ $$m = feed_ctrl ] && waiver=; \
+	  verilator --lint-only --quiet -Wall -DFEED_SVA --top-module $$m $$waiver $(RTL) \
+	    || { vl=$$((vl + 1)); fail="$$fail verilator:$$m"; }; \
+	done; \
+	slang -q -Wextra -Werror -DFEED_SVA --top feed_ctrl $(RTL) || fail="$$fail slang"; \
+	slang -q -Wextra -Werror -DSYNTHESIS --top feed_ctrl $(RTL) $(RAM_MODEL) \
+	  || fail="$$fail slang-synthesis"; \
+	for f in $(RTL) $(TB_SV); do \
+	  verible-verilog-format --verify $$f >/dev/null 2>&1 \
+	    || { fmt=$$((fmt + 1)); echo "lint: $$f needs formatting (verible-verilog-format --inplace)"; }; \
+	done; [ $$fmt = 0 ] || fail="$$fail verible"; \
+	echo "lint: verilator -Wall: $(words $(MODULES)) modules, $$vl with findings"; \
+	echo "lint: verible format: $(words $(RTL) $(TB_SV)) files, $$fmt need formatting"; \
+	if [ -n "$$fail" ]; then echo "lint: FAIL:$$fail"; exit 1; fi; echo "lint: passed"
+
+# --- elab ------------------------------------------------------------------
+# Yosys reads the synthesis view (the table RAMs are the ASAP7 macro);
+# flow/elab.ys fails on latches, loops, driver faults and initial values; the
+# JSON check below fails on a memory over 4096 bits and on a variable that no
+# process assigns (read_slang gives it a constant X). See flow/elab.ys.
+elab:
+	@command -v yosys >/dev/null || { echo "elab: FAIL, yosys not found"; exit 1; }
+	@test -f $(RAM_MODEL) || { echo "elab: FAIL, $(RAM_MODEL) not found (FLOW_HOME)"; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys read_slang -DSYNTHESIS, flow/elab.ys, log $(BUILD)/elab/elab.log"
+	@cd $(BUILD)/elab && TMPDIR=/tmp yosys -q -l elab.log -p "read_slang -DSYNTHESIS \
+	  --top feed_ctrl $(abspath $(RTL)) $(RAM_MODEL); script $(CURDIR)/flow/elab.ys" \
+	  || { echo "elab: FAIL, see $(BUILD)/elab/elab.log"; exit 1; }
+	@python3 -c 'import json,sys; mods=json.load(open("$(BUILD)/elab/elab.json"))["modules"].values(); \
+	  big=[c for v in mods for c,x in v["cells"].items() if x["type"]=="$$mem_v2" and \
+	  int(x["parameters"]["SIZE"],2)*int(x["parameters"]["WIDTH"],2)>4096]; \
+	  unset=[n for v in mods for n,w in v["netnames"].items() if n[0]!="$$" and "x" in w["bits"]]; \
+	  [print("elab: FAIL, memory over 4096 bits:",c) for c in big]; \
+	  [print("elab: FAIL, variable never assigned (constant X):",n) for n in unset]; sys.exit(bool(big or unset))'
+	@echo "elab: passed (no latch, loop, undriven or multiply driven net, initial value, memory over 4096 bits)"
+
+# Vectors of the fixed-point model (generated files, committed).
+cases:
+	python3 tests/model/gen_cases.py
+
 # --- simulation -------------------------------------------------------------
-# Verilator build and runs: build/vl/<test>/; Icarus: build/iv/<test>/.
-# Each run writes seed<N>.log; a run passes when the simulator exits 0 and the
-# log has a line starting with "PASS". Known failing tests are listed in
-# tests/known_issues.txt and do not fail the target.
+# Verilator: $(BUILD)/vl/<test>/, Icarus: $(BUILD)/iv/<test>/. Each run (one
+# job per seed) writes seed<N>.log and its exit code in seed<N>.rc. A run
+# never stops the build: every test runs, then tests/check_log judges all
+# logs and prints one line per test and simulator and the FIGURE lines. A
+# build that failed leaves no log, which is a FAIL.
 define TEST_RULES
-$(BUILD)/vl/$(1)/obj/Vtb_$(1): $(RTL) $(call test_src,$(1)) $(RTL_LIST) $(call test_dir,$(1))/files.f
-	@mkdir -p $(BUILD)/vl/$(1)
-	verilator $(VL_FLAGS) --Mdir $(BUILD)/vl/$(1)/obj --top-module tb_$(1) \
+$(BUILD)/vl/$(1)/obj/Vtb_$(1): $(RTL) $(call test_src,$(1)) $(TB_INC) $(RTL_LIST) $(call test_dir,$(1))/files.f
+	@mkdir -p $(BUILD)/vl/$(1); echo "build: verilator $(1)"
+	@verilator $(VL_FLAGS) --Mdir $(BUILD)/vl/$(1)/obj --top-module tb_$(1) \
 	  -Itests/bfm $(RTL) $(call test_src,$(1)) > $(BUILD)/vl/$(1)/build.log 2>&1 \
-	  || (tail -30 $(BUILD)/vl/$(1)/build.log; exit 1)
+	  || { tail -30 $(BUILD)/vl/$(1)/build.log; exit 1; }
 
-$(BUILD)/iv/$(1)/sim.vvp: $(RTL) $(call test_src,$(1)) $(RTL_LIST) $(call test_dir,$(1))/files.f
-	@mkdir -p $(BUILD)/iv/$(1)
-	iverilog $(IV_FLAGS) -s tb_$(1) -Itests/bfm -o $$@ $(RTL) $(call test_src,$(1)) \
-	  > $(BUILD)/iv/$(1)/build.log 2>&1 || (tail -30 $(BUILD)/iv/$(1)/build.log; exit 1)
+$(BUILD)/iv/$(1)/sim.vvp: $(RTL) $(call test_src,$(1)) $(TB_INC) $(RTL_LIST) $(call test_dir,$(1))/files.f
+	@mkdir -p $(BUILD)/iv/$(1); echo "build: iverilog $(1)"
+	@iverilog $(IV_FLAGS) -s tb_$(1) -Itests/bfm -o $$@ $(RTL) $(call test_src,$(1)) \
+	  > $(BUILD)/iv/$(1)/build.log 2>&1 || { tail -30 $(BUILD)/iv/$(1)/build.log; exit 1; }
 
-test-$(1)-vl: $(BUILD)/vl/$(1)/obj/Vtb_$(1)
-	@for s in $(SEEDS); do \
-	  log=$(BUILD)/vl/$(1)/seed$$$$s.log; \
-	  timeout 600 $$< +verilator+rand+reset+2 +verilator+seed+$$$$s +seed=$$$$s > $$$$log 2>&1; rc=$$$$?; \
-	  tests/check_log $(1) vl $$$$s $$$$rc $$$$log || exit 1; \
-	done
+$(foreach s,$(SEEDS),run-$(1)-vl-$(s)): run-$(1)-vl-%: $(BUILD)/vl/$(1)/obj/Vtb_$(1)
+	@log=$(BUILD)/vl/$(1)/seed$$*.log; \
+	timeout 600 $$< +verilator+rand+reset+2 +verilator+seed+$$* +seed=$$* > $$$$log 2>&1; \
+	echo $$$$? > $$$${log%.log}.rc
 
-test-$(1)-iv: $(BUILD)/iv/$(1)/sim.vvp
-	@for s in $(SEEDS); do \
-	  log=$(BUILD)/iv/$(1)/seed$$$$s.log; \
-	  timeout 600 vvp -n $$< +seed=$$$$s > $$$$log 2>&1; rc=$$$$?; \
-	  tests/check_log $(1) iv $$$$s $$$$rc $$$$log || exit 1; \
-	done
+$(foreach s,$(SEEDS),run-$(1)-iv-$(s)): run-$(1)-iv-%: $(BUILD)/iv/$(1)/sim.vvp
+	@log=$(BUILD)/iv/$(1)/seed$$*.log; \
+	timeout 600 vvp -n $$< +seed=$$* > $$$$log 2>&1; \
+	echo $$$$? > $$$${log%.log}.rc
 
-test-$(1): test-$(1)-vl test-$(1)-iv
+test-$(1):
+	$$(call RUN_TESTS,$(1))
+	@tests/check_log $(BUILD) "$(SEEDS)" $(1)
 endef
 $(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))
 
-test: $(addprefix test-,$(TESTS))
-	@echo "test: $(words $(TESTS)) testbenches, seeds $(SEEDS), Verilator and Icarus"
+# $(1): tests. Old logs go first, so that a failed build leaves no stale PASS.
+define RUN_TESTS
+@rm -f $(foreach t,$(1),$(foreach s,vl iv,$(BUILD)/$(s)/$(t)/seed*.log $(BUILD)/$(s)/$(t)/seed*.rc))
+@$(MAKE) --no-print-directory -k $(foreach t,$(1),$(foreach s,$(SEEDS),run-$(t)-vl-$(s) run-$(t)-iv-$(s))) || true
+endef
+
+# Besides the testbenches: the model's self-test, and tests/cases regenerated
+# in a copy of the tests tree (gen_cases.py writes beside itself, it has no
+# output option) and compared with the committed files.
+MODEL_DIR := $(BUILD)/model
+test:
+	$(call RUN_TESTS,$(TESTS))
+	@st=0; rm -rf $(MODEL_DIR); mkdir -p $(MODEL_DIR)/tests; \
+	python3 tests/model/feed_model.py --selftest > $(MODEL_DIR)/selftest.log 2>&1 \
+	  && echo "PASS  model selftest" \
+	  || { echo "FAIL  model selftest, see $(MODEL_DIR)/selftest.log"; st=1; }; \
+	cp -r tests/model $(MODEL_DIR)/tests/ \
+	  && python3 $(MODEL_DIR)/tests/model/gen_cases.py > $(MODEL_DIR)/cases.log 2>&1 \
+	  && diff -r tests/cases $(MODEL_DIR)/tests/cases > $(MODEL_DIR)/cases.diff \
+	  && echo "PASS  tests/cases match gen_cases.py" \
+	  || { echo "FAIL  tests/cases differ from gen_cases.py (make cases), see $(MODEL_DIR)/cases.diff"; st=1; }; \
+	tests/check_log $(BUILD) "$(SEEDS)" $(TESTS) || st=1; exit $$st
+
+# --- pnr (release only, outside CI) ------------------------------------------
+# The stock OpenROAD flow on ASAP7 with flow/config.mk, in $(BUILD)/pnr.
+pnr:
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FAIL, no flow at $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	cd $(BUILD)/pnr && $(MAKE) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
+	  DESIGN_CONFIG=$(CURDIR)/flow/config.mk NUM_CORES=$(shell nproc)
 
 clean:
 	rm -rf $(BUILD)
