@@ -19,7 +19,7 @@ Approach
   input, reset of each domain in operation, a cycle watchdog in every
   testbench.
 * ``make test`` runs all of it; a known failing test is listed in
-  ``tests/known_issues.txt`` and in the README.
+  the README's known issues and does not fail the target.
 
 Unit tests
 ----------

@@ -1,0 +1,1 @@
+tests/unit/fuzzy/tb_fuzzy.sv
