@@ -143,11 +143,14 @@ test:
 
 # --- pnr (release only, outside CI) ------------------------------------------
 # The stock OpenROAD flow on ASAP7 with flow/config.mk, in $(BUILD)/pnr.
+# PNR_STEP stops it at one of the flow's steps (synth, floorplan, place, cts,
+# route); empty runs it to the end.
+PNR_STEP ?=
 pnr:
 	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: FAIL, no flow at $(FLOW_HOME)"; exit 1; }
 	@mkdir -p $(BUILD)/pnr
-	cd $(BUILD)/pnr && $(MAKE) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
-	  DESIGN_CONFIG=$(CURDIR)/flow/config.mk NUM_CORES=$(shell nproc)
+	cd $(BUILD)/pnr && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
+	  DESIGN_CONFIG=$(CURDIR)/flow/config.mk NUM_CORES=$(shell nproc) $(PNR_STEP)
 
 clean:
 	rm -rf $(BUILD)

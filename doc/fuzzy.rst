@@ -108,7 +108,9 @@ until an inference started after the recovery completes: at most
 (the run in progress, then the pending start that the update requested).
 
 ``safe_active`` (status bit and top-level output) is 1 when ``SAFE_FEED`` is
-in use; its rising edge sets the ``SAFE_FEED`` IRQ bit. ``SAFE_FEED`` is a
+in use; its rising edge sets the ``SAFE_FEED`` IRQ bit. It resets to 1 (no
+input is healthy after a core reset), so the IRQ bit reads 0 after reset and
+is set only by a later return to SAFE_FEED. ``SAFE_FEED`` is a
 live register, not part of the staged parameter set, so that the fallback
 can be changed without a commit; writes above 32768 store 32768. Reset value
 18204 (the FVL center).

@@ -58,7 +58,9 @@ Unit tests
                        against the model on random streams
    ``fuzzy``           degrees, rule grid, defuzzification against the model
                        on random points and random parameter sets, no-rule
-                       case, commit between inferences, latency bound
+                       case, commit between inferences, latency bound,
+                       numerator sums above 2^32, result health sampled at
+                       the start of each inference
    ``outputs``         mode, safe level and validity combinations
    ==================  ========================================================
 
@@ -139,19 +141,27 @@ sign-off campaign.
                        window; in-flight STATE-write cancel removed
    ``top_faults``      RECOVER compare ``>=`` to ``>``; IRQ mask ignored;  all caught (Icarus,
                        oxygen W1C on the temperature byte; spike compares  seed 1)
-                       ``>`` to ``>=`` and ``>=`` to ``>``; STALE enabled
-                       from 0 counting from the last sample
+                       ``>`` to ``>=`` and ``>=`` to ``>``; STALE flagged
+                       at once when the check is enabled from 0
    ``top_resets``      skid buffer not flushed while not resumed;          four caught; latch
                        ``time_set`` not cleared by reset; CMD_BUSY         caught after a
                        ignoring the crossing; time fields not reset;       midnight case was
                        latch not cleared on invalid time; AUTO outputs     added; AUTO/time
                        ignoring time valid                                 valid not caught
+                                                                           here (one cycle,
+                                                                           vector valid falls
+                                                                           next)
+   ``outputs``         AUTO outputs ignoring time valid (the bug that      caught (Verilator,
+                       ``top_resets`` misses)                              seed 1)
    ``stream_rx``       five faults in ``feed_stream_rx`` (accept while     all caught
                        tready low, tready from a gate, and others)
    ``top_time``        a torn snapshot in ``feed_timebase``                caught
    ``sense``           reset not restarting the STALE timer                caught
    ``fuzzy``           idle engine copying the staging set; carry of the   all caught
-                       split accumulator dropped or skipped
+                       split accumulator dropped or skipped; bit 32 of
+                       the numerator masked; result health following the
+                       current inputs, or loaded at the result instead of
+                       at the start
    ==================  ==================================================  =====================
 
 Release sign-off checks

@@ -1,8 +1,8 @@
 // Unit test of feed_fuzzy against the specification model: every parameter
 // set of tests/cases/fuzzy_params.txt committed (idle and during a run), every
 // point of tests/cases/fuzzy_unit.txt compared exactly; latency, updates during
-// a run, reset in operation, refused commits, and numerator sums of 2^32 or
-// more against the fuzzy chapter's formula implemented here.
+// a run, reset in operation, refused commits, numerator sums of 2^32 or more,
+// and the result health against the inputs' health at each inference's start.
 `timescale 1ps / 1ps
 
 module tb_fuzzy;
@@ -31,6 +31,7 @@ module tb_fuzzy;
   logic result_valid;
   logic fired;
   logic [FP_W-1:0] result;
+  logic result_healthy;
   logic infer_done;
 
   assign sense = sense_flat;
@@ -49,6 +50,7 @@ module tb_fuzzy;
       .o_result_valid(result_valid),
       .o_fired(fired),
       .o_result(result),
+      .o_result_healthy(result_healthy),
       .o_infer_done(infer_done)
   );
 
@@ -88,6 +90,19 @@ module tb_fuzzy;
   logic [FP_W-1:0] done_result;
   logic done_fired;
   logic done_valid;
+  logic done_healthy;
+  logic healthy_q;
+  int n_health_checked;  // completed inferences whose result health was compared
+  int n_health_held;  // result health compared while the inputs' health differed
+  int n_start_healthy;  // inferences started with both inputs healthy
+  int n_start_temp_bad;  // started with the temperature input unhealthy
+  int n_start_do_bad;  // started with the oxygen input unhealthy
+  int n_start_commit;  // health checked on an inference started by a commit
+  int n_run_recovery;  // both inputs recover during a run, update pending
+  int n_run_fault;  // an input faults during a run, update pending
+  int n_run_nopend;  // health changes during a run without an update
+  int n_run_after_upd;  // health changes again after the pending update
+  int n_health_reset;  // resets that clear a healthy result
   int n_scen_update;
   int n_scen_nochange;
   int n_scen_commit_run;
@@ -189,9 +204,10 @@ module tb_fuzzy;
   always @(posedge clk) cyc <= cyc + 1;
 
   always @(posedge clk) begin
-    rst_q  <= rst_n;
+    rst_q <= rst_n;
     busy_q <= busy;
     done_q <= infer_done;
+    healthy_q <= result_healthy;
     if (cyc > WATCHDOG) begin
       fail_stop($sformatf("watchdog: %0d cycles", cyc));
     end
@@ -212,8 +228,19 @@ module tb_fuzzy;
         done_result = result;
         done_fired = fired;
         done_valid = result_valid;
+        done_healthy = result_healthy;
       end else if (infer_done !== 1'b0) begin
         fail($sformatf("cycle %0d: o_infer_done=%b", cyc, infer_done));
+      end
+      // The result health is loaded with the result (0 until the first
+      // inference after reset), never in between.
+      if (result_healthy !== 1'b0 && result_healthy !== 1'b1) begin
+        fail($sformatf("cycle %0d: o_result_healthy=%b", cyc, result_healthy));
+      end else if (infer_done !== 1'b1 && result_healthy !== healthy_q) begin
+        fail($sformatf("cycle %0d: o_result_healthy changed without o_infer_done", cyc));
+      end
+      if (result_valid === 1'b0 && result_healthy !== 1'b0) begin
+        fail($sformatf("cycle %0d: o_result_healthy=1 before the first inference", cyc));
       end
       if (commit_done === 1'b1) begin
         n_commit_done   = n_commit_done + 1;
@@ -235,6 +262,24 @@ module tb_fuzzy;
     update <= mask;
     @(posedge clk);
     update <= 2'b00;
+  endtask
+
+  // Health the engine samples at a start from the inputs now driven: both
+  // healthy bits (call it after the edge that applied them).
+  function automatic logic sense_both_healthy();
+    return sense_flat[17] & sense_flat[0];
+  endfunction
+
+  // Compare the result health of the last completed inference with the
+  // health of the inputs at its start, and count the start's case.
+  task automatic check_health(input logic expected, input string what);
+    check_ok(done_healthy === expected, $sformatf(
+             "%s: o_result_healthy %b with the result, inputs at start gave %b",
+             what,
+             done_healthy,
+             expected
+             ));
+    n_health_checked = n_health_checked + 1;
   endtask
 
   // Wait for the next o_infer_done after 'count' completed; returns cycles.
@@ -299,6 +344,7 @@ module tb_fuzzy;
   // One point: inputs and an update pulse while idle, wait, compare.
   task automatic run_point(input int k);
     logic [FP_W-1:0] prev;
+    logic start_healthy;
     int n0;
     int w;
     int t0;
@@ -312,9 +358,11 @@ module tb_fuzzy;
     update <= 2'(1 + rnd() % 3);
     @(posedge clk);
     update <= 2'b00;
+    start_healthy = sense_both_healthy();
     wait_done(n0, w);
     if (last_done_cyc - t0 > lat_upd_max) lat_upd_max = last_done_cyc - t0;
     check_point(k, prev, "update");
+    check_health(start_healthy, $sformatf("point %0d (update)", k));
     repeat (rnd() % 3) @(posedge clk);
   endtask
 
@@ -361,13 +409,15 @@ module tb_fuzzy;
     rst_n <= 1'b1;
     @(posedge clk);
     @(posedge clk);
-    if (result_valid !== 1'b0 || busy !== 1'b0 || infer_done !== 1'b0 || commit_done !== 1'b0) begin
+    if (result_valid !== 1'b0 || busy !== 1'b0 || infer_done !== 1'b0 || commit_done !== 1'b0 ||
+        result_healthy !== 1'b0) begin
       fail($sformatf(
-           "after reset: valid %b busy %b done %b commit_done %b",
+           "after reset: valid %b busy %b done %b commit_done %b result_healthy %b",
            result_valid,
            busy,
            infer_done,
-           commit_done
+           commit_done,
+           result_healthy
            ));
     end
     n_checks = n_checks + 1;
@@ -555,6 +605,7 @@ module tb_fuzzy;
     longint n_e;
     longint s_e;
     logic [FP_W-1:0] prev;
+    logic start_healthy;
     spec_infer(pset[p], xt, xo, fp_e, n_e, s_e);
     if (n_e > wide_n_max) wide_n_max = n_e;
     if (n_e >= N_BIT32) begin
@@ -569,7 +620,9 @@ module tb_fuzzy;
     update <= 2'(1 + rnd() % 3);
     @(posedge clk);
     update <= 2'b00;
+    start_healthy = sense_both_healthy();
     wait_done(n0, w);
+    check_health(start_healthy, "wide numerator point");
     check_ok(
         done_valid === 1'b1 && (fp_e < 0 ? (done_fired === 1'b0 && done_result === prev) :
                                      (done_fired === 1'b1 && done_result === 16'(fp_e))),
@@ -606,6 +659,7 @@ module tb_fuzzy;
     n0 = n_done;
     commit_set(n_sets + 1);
     wait_done(n0, w);
+    check_health(1'b1, "wide-numerator set committed");
     run_wide_point(n_sets + 1, 0, 0);
     run_wide_point(n_sets + 1, 500, 100);
     run_wide_point(n_sets + 1, 800, 200);
@@ -616,11 +670,216 @@ module tb_fuzzy;
     n0 = n_done;
     commit_set(n_sets);
     wait_done(n0, w);
+    check_health(sense_both_healthy(), "full-plateau set committed");
     run_wide_point(n_sets, rand_range(-32768, 32767), rand_range(-32768, 32767));
     run_wide_point(n_sets, 32767, -32768);
     $display(
         "INFO wide numerator: %0d points, %0d with N >= 2^32 (max N %0d, bound 5 * 2^30 = %0d), %0d of them wrong if bit 32 of N were lost",
         n_wide, n_wide_big, wide_n_max, 64'd5 << 30, n_wide_masked);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Result health (fuzzy chapter, result and feed percentage in use): the
+  // result carries the AND of both inputs' healthy bits at the start of
+  // the inference that produced it. The engine starts when idle with an
+  // update or a commit and samples the inputs at that edge, so the
+  // stimulus changes the health only where that start value is fixed.
+  // ---------------------------------------------------------------------
+  task automatic drive_sense(input int xt, input int xo, input logic [1:0] health);
+    sense_flat <= {16'(xo), health[IN_DO], 16'(xt), health[IN_TEMP]};
+  endtask
+
+  // The last completed inference against the spec implementation on the
+  // active set, and its health against the inputs' health at its start.
+  task automatic check_run(input int xt, input int xo, input logic [1:0] health,
+                           input logic [FP_W-1:0] prev, input string what);
+    int fp_e;
+    longint n_e;
+    longint s_e;
+    spec_infer(pset[act_set], xt, xo, fp_e, n_e, s_e);
+    check_ok(
+        done_valid === 1'b1 && (fp_e < 0 ? (done_fired === 1'b0 && done_result === prev) :
+                                     (done_fired === 1'b1 && done_result === 16'(fp_e))),
+        $sformatf(
+        "%s: x_t %0d x_o %0d: fired %b FP %0d, expected %0d",
+        what,
+        xt,
+        xo,
+        done_fired,
+        done_result,
+        fp_e
+        ));
+    check_health(&health, $sformatf("%s (health at start %b)", what, health));
+    if (&health) n_start_healthy = n_start_healthy + 1;
+    if (!health[IN_TEMP]) n_start_temp_bad = n_start_temp_bad + 1;
+    if (!health[IN_DO]) n_start_do_bad = n_start_do_bad + 1;
+  endtask
+
+  // Health changed only while idle with no start pending, then one update
+  // or commit. Changes without an update before it start nothing; after
+  // the result, the inputs' health turns the other way and the result
+  // health must hold.
+  task automatic run_health_idle();
+    logic [1:0] health;
+    logic [FP_W-1:0] prev;
+    int xt;
+    int xo;
+    int n0;
+    int n_flips;
+    int w;
+    xt = 6656;
+    xo = 1229;
+    drive_sense(xt, xo, 2'b11);
+    @(posedge clk);
+    prev = result;
+    n0   = n_done;
+    commit_set(0);
+    wait_done(n0, w);
+    check_run(xt, xo, 2'b11, prev, "default set committed");
+    n_start_commit = n_start_commit + 1;
+    for (int it = 0; it < 64; it++) begin
+      check_ok(busy === 1'b0, $sformatf("idle health %0d: o_busy=%b while idle", it, busy));
+      n0 = n_done;
+      n_flips = int'(rnd() % 4);
+      for (int j = 0; j < n_flips; j++) begin
+        drive_sense(rand_range(4000, 8500), rand_range(0, 2400), 2'(rnd()));
+        repeat (1 + rnd() % 3) @(posedge clk);
+      end
+      health = (it < 8) ? 2'(it) : 2'(rnd());
+      xt = rand_range(4000, 8500);
+      xo = rand_range(0, 2400);
+      drive_sense(xt, xo, health);
+      repeat (1 + rnd() % 3) @(posedge clk);
+      check_ok(n_done == n0 && busy === 1'b0, $sformatf(
+               "idle health %0d: inputs changed without an update started a run", it));
+      prev = result;
+      if (it % 8 == 3) begin
+        // A commit of the active set restarts on the present inputs.
+        commit_set(act_set);
+        n_start_commit = n_start_commit + 1;
+      end else begin
+        pulse_update(2'(1 + rnd() % 3));
+      end
+      wait_done(n0, w);
+      check_run(xt, xo, health, prev, $sformatf("idle health %0d", it));
+      drive_sense(xt, xo, (&health) ? 2'(rnd() % 3) : 2'b11);
+      repeat (2 + rnd() % 6) @(posedge clk);
+      check_ok(result_healthy === (&health) && n_done == n0 + 1 && busy === 1'b0, $sformatf(
+               "idle health %0d: result health %b not held at %b while the inputs' health changed",
+               it,
+               result_healthy,
+               &health
+               ));
+      n_health_held = n_health_held + 1;
+    end
+  endtask
+
+  // Health changed while an inference runs: the running one reports the
+  // health at its start; the start requested by an update during the run
+  // reports the health at that later start (the latest values, including a
+  // change after the update); without an update nothing more runs.
+  // Even iterations recover (an unhealthy start, both healthy after), odd
+  // ones fault; mode 0 updates with the change, 1 does not update, 2
+  // updates and then changes the health once more within the run.
+  task automatic run_health_during_run();
+    logic [1:0] h_start;
+    logic [1:0] h_last;
+    logic [FP_W-1:0] prev;
+    logic recovery;
+    int mode;
+    int xt0;
+    int xo0;
+    int xt1;
+    int xo1;
+    int n0;
+    int w;
+    for (int it = 0; it < 48; it++) begin
+      recovery = (it % 2 == 0);
+      mode = (it / 2) % 3;
+      h_start = recovery ? 2'(rnd() % 3) : 2'b11;
+      h_last = recovery ? 2'b11 : 2'(rnd() % 3);
+      xt0 = rand_range(4000, 8500);
+      xo0 = rand_range(0, 2400);
+      xt1 = rand_range(4000, 8500);
+      xo1 = rand_range(0, 2400);
+      check_ok(busy === 1'b0, $sformatf("health during a run %0d: o_busy=%b before", it, busy));
+      prev = result;
+      n0   = n_done;
+      drive_sense(xt0, xo0, h_start);
+      pulse_update(2'(1 + rnd() % 3));
+      repeat (2 + rnd() % 20) @(posedge clk);
+      drive_sense(xt1, xo1, h_last);
+      if (mode == 1) @(posedge clk);
+      else pulse_update(2'(1 + rnd() % 3));
+      if (mode == 2) begin
+        repeat (1 + rnd() % 10) @(posedge clk);
+        h_last = recovery ? 2'(rnd() % 3) : 2'b11;
+        xt1 = rand_range(4000, 8500);
+        drive_sense(xt1, xo1, h_last);
+        @(posedge clk);
+      end
+      check_ok(busy === 1'b1 && n_done == n0, $sformatf(
+               "health during a run %0d: the changes did not fall inside the run", it));
+      wait_done(n0, w);
+      check_run(xt0, xo0, h_start, prev, $sformatf("health during a run %0d, running", it));
+      if (mode == 1) begin
+        n_run_nopend = n_run_nopend + 1;
+        expect_quiet(n0 + 1, n_commit_done, "health changed during a run without an update");
+        check_ok(result_healthy === (&h_start), $sformatf(
+                 "health during a run %0d: result health %b, start health %b",
+                 it,
+                 result_healthy,
+                 &h_start
+                 ));
+      end else begin
+        prev = done_result;
+        wait_done(n0 + 1, w);
+        check_run(xt1, xo1, h_last, prev, $sformatf("health during a run %0d, pending start", it));
+        expect_quiet(n0 + 2, n_commit_done, "health changed during a run, one pending start");
+        if (recovery) n_run_recovery = n_run_recovery + 1;
+        else n_run_fault = n_run_fault + 1;
+        if (mode == 2) n_run_after_upd = n_run_after_upd + 1;
+      end
+    end
+  endtask
+
+  // Reset (idle or in a run) after a healthy result: the result health is 0
+  // and stays 0 with healthy inputs and no update, until the first
+  // inference after the reset.
+  task automatic run_health_reset();
+    logic [FP_W-1:0] prev;
+    int xt;
+    int xo;
+    int n0;
+    int w;
+    for (int it = 0; it < 4; it++) begin
+      xt   = rand_range(4000, 8500);
+      xo   = rand_range(0, 2400);
+      prev = result;
+      n0   = n_done;
+      drive_sense(xt, xo, 2'b11);
+      pulse_update(2'b11);
+      wait_done(n0, w);
+      check_run(xt, xo, 2'b11, prev, "healthy result before a reset");
+      if (it % 2 == 1) begin
+        pulse_update(2'b01);
+        repeat (5 + rnd() % 40) @(posedge clk);
+      end
+      check_ok(result_healthy === 1'b1, "result health not 1 before the reset");
+      do_reset();
+      expect_quiet(n_done, n_commit_done, "after a reset, healthy inputs, no update");
+      check_ok(result_healthy === 1'b0 && result_valid === 1'b0, $sformatf(
+               "after a reset with healthy inputs: result health %b valid %b before an inference",
+               result_healthy,
+               result_valid
+               ));
+      n_health_reset = n_health_reset + 1;
+      prev = result;
+      n0 = n_done;
+      pulse_update(2'b10);
+      wait_done(n0, w);
+      check_run(xt, xo, 2'b11, prev, "first inference after a reset");
+    end
   endtask
 
   initial begin
@@ -630,6 +889,8 @@ module tb_fuzzy;
     int n0;
     int c0;
     logic [FP_W-1:0] prev;
+    logic start_a;  // inputs' health at the start of the first run of a scenario
+    logic start_b;  // and of the second
     tb_name = "tb_fuzzy";
     rng_init(32'hCAFE_0000, 1, 0);
     cyc = 0;
@@ -649,6 +910,18 @@ module tb_fuzzy;
     max_err_lsb = 0;
     busy_q = 1'b0;
     done_q = 1'b0;
+    healthy_q = 1'b0;
+    n_health_checked = 0;
+    n_health_held = 0;
+    n_start_healthy = 0;
+    n_start_temp_bad = 0;
+    n_start_do_bad = 0;
+    n_start_commit = 0;
+    n_run_recovery = 0;
+    n_run_fault = 0;
+    n_run_nopend = 0;
+    n_run_after_upd = 0;
+    n_health_reset = 0;
     rst_q = 1'b0;
     n_scen_update = 0;
     n_scen_nochange = 0;
@@ -689,12 +962,14 @@ module tb_fuzzy;
         // Idle commit; the commit starts an inference on the present inputs.
         present(k);
         @(posedge clk);
+        start_a = sense_both_healthy();
         prev = result;
-        n0   = n_done;
-        c0   = n_commit_done;
+        n0 = n_done;
+        c0 = n_commit_done;
         commit_set(p);
         wait_done(n0, w);
         check_point(k, prev, "idle commit");
+        check_health(start_a, "idle commit");
         expect_quiet(n0 + 1, c0 + 1, "idle commit");
         k = k + 1;
       end
@@ -706,20 +981,24 @@ module tb_fuzzy;
           n0   = n_done;
           present(k);
           pulse_update(2'b01);
+          start_a = sense_both_healthy();
           @(posedge clk);
           present(k + 1);
           pulse_update(2'b10);
           repeat (3) @(posedge clk);
           present(k + 2);
           pulse_update(2'b11);
+          start_b = sense_both_healthy();
           if (busy !== 1'b1 || n_done != n0) begin
             fail($sformatf("update-during-run scenario: updates did not fall inside the run"));
           end
           wait_done(n0, w);
           check_point(k, prev, "run with updates pending");
+          check_health(start_a, "run with updates pending");
           prev = done_result;
           wait_done(n0 + 1, w);
           check_point(k + 2, prev, "pending start, latest values");
+          check_health(start_b, "pending start, latest values");
           expect_quiet(n0 + 2, n_commit_done, "pending updates make one run");
           n_scen_update = n_scen_update + 1;
           n_skipped = n_skipped + 1;
@@ -731,10 +1010,12 @@ module tb_fuzzy;
           n0   = n_done;
           present(k);
           pulse_update(2'b10);
+          start_a = sense_both_healthy();
           repeat (2) @(posedge clk);
           present(k + 1);
           wait_done(n0, w);
           check_point(k, prev, "inputs changed during the run");
+          check_health(start_a, "inputs changed during the run");
           expect_quiet(n0 + 1, n_commit_done, "change without update");
           n_scen_nochange = n_scen_nochange + 1;
           k = k + 1;
@@ -755,11 +1036,13 @@ module tb_fuzzy;
           c0   = n_commit_done;
           present(k);
           pulse_update(2'b01);
+          start_a = sense_both_healthy();
           @(posedge clk);
           present(first[p+1]);
           stage_flat <= pset[p+1];
           commit <= 1'b1;
           @(posedge clk);
+          start_b = sense_both_healthy();
           if (busy !== 1'b1) begin
             fail($sformatf("commit-during-run scenario: engine not busy"));
           end
@@ -773,6 +1056,7 @@ module tb_fuzzy;
           end
           run_done_cyc = last_done_cyc;
           check_point(k, prev, "run before a commit");
+          check_health(start_a, "run before a commit");
           prev = done_result;
           w = 0;
           while (n_commit_done == c0 && w < DONE_WAIT) begin
@@ -795,6 +1079,7 @@ module tb_fuzzy;
           end
           wait_done(n0 + 1, w);
           check_point(first[p+1], prev, "inference after a commit");
+          check_health(start_b, "inference after a commit");
           expect_quiet(n0 + 2, c0 + 1, "commit during a run");
           n_scen_commit_run = n_scen_commit_run + 1;
           k = k + 1;
@@ -809,6 +1094,9 @@ module tb_fuzzy;
     rejected_commits();
     check_spec_impl();
     run_wide();
+    run_health_idle();
+    run_health_during_run();
+    run_health_reset();
 
     $display(
         "INFO comparisons %0d (%0d fired, %0d not fired); distinct points checked %0d of %0d in the file, %0d used only as the overwritten middle value of an update-during-run scenario; sets %0d",
@@ -837,6 +1125,22 @@ module tb_fuzzy;
     cover_point("wide_numerator_points", n_wide);
     cover_point("numerator_at_least_2_pow_32", n_wide_big);
     cover_point("numerator_bit_32_changes_result", n_wide_masked);
+    $display(
+        "INFO result health: %0d of %0d completed inferences compared with the health at their start",
+        n_health_checked, n_done);
+    check_ok(n_health_checked == n_done, $sformatf(
+             "result health compared on %0d of %0d completed inferences", n_health_checked, n_done
+             ));
+    cover_point("health_start_both_healthy", n_start_healthy);
+    cover_point("health_start_temp_unhealthy", n_start_temp_bad);
+    cover_point("health_start_oxygen_unhealthy", n_start_do_bad);
+    cover_point("health_start_by_commit", n_start_commit);
+    cover_point("health_held_after_result", n_health_held);
+    cover_point("health_recovery_during_run", n_run_recovery);
+    cover_point("health_fault_during_run", n_run_fault);
+    cover_point("health_change_in_run_no_update", n_run_nopend);
+    cover_point("health_change_after_pending_upd", n_run_after_upd);
+    cover_point("health_cleared_by_reset", n_health_reset);
     tb_finish();
   end
 endmodule
