@@ -31,7 +31,9 @@ all: lint test elab
 # --- lint ------------------------------------------------------------------
 # Verilator -Wall with every module as top (simulation view with the SVA),
 # slang on the simulation and the synthesis view, Verible's format check on
-# RTL and testbenches, file by file (--verify checks one file per call).
+# RTL and testbenches, file by file (--verify checks one file per call; a
+# syntax error is a failure, since Verible then checks nothing). An include
+# file (.svh) is a module body, so it is checked wrapped in a module.
 # Waivers sit in the source, each with its reason, except one: run with a
 # single module as top, Verilator reports every package constant that module
 # does not use; the feed_ctrl run checks the package.
@@ -52,8 +54,14 @@ lint:
 	slang -q -Wextra -Werror -DSYNTHESIS --top feed_ctrl $(RTL) $(RAM_MODEL) \
 	  || fail="$$fail slang-synthesis"; \
 	for f in $(RTL) $(TB_SV); do \
-	  verible-verilog-format --verify $$f >/dev/null 2>&1 \
-	    || { fmt=$$((fmt + 1)); echo "lint: $$f needs formatting (verible-verilog-format --inplace)"; }; \
+	  chk=$$f; \
+	  case $$f in *.svh) chk=$(BUILD)/lint/$$(basename $$f .svh)_wrapped.sv; \
+	    awk 'BEGIN{h=1} h && /^\/\//{print; next} h{print "module fmt_wrap;"; h=0} {print} \
+	      END{print "endmodule"}' $$f > $$chk;; esac; \
+	  if ! verible-verilog-format --verify $$chk > /dev/null 2> $(BUILD)/lint/verible.err \
+	    || grep -q 'syntax error' $(BUILD)/lint/verible.err; then \
+	    fmt=$$((fmt + 1)); echo "lint: $$f not formatted or not parsed:"; \
+	    head -3 $(BUILD)/lint/verible.err; fi; \
 	done; [ $$fmt = 0 ] || fail="$$fail verible"; \
 	echo "lint: verilator -Wall: $(words $(MODULES)) modules, $$vl with findings"; \
 	echo "lint: verible format: $(words $(RTL) $(TB_SV)) files, $$fmt need formatting"; \

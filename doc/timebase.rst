@@ -88,7 +88,9 @@ write side.
   to the FIFO exactly once, in order. Under backpressure ``tready`` falls and
   no beat is lost or duplicated.
 * While the FIFO write side is not resumed (either domain in reset or
-  flushing) ``tready`` is 0; beats held in the skid buffer at a sample-domain
+  flushing) ``tready`` is 0, from the first sample-clock edge at which the
+  domain's internal reset or the flush is seen (the reset input is
+  asynchronous, the flop clears at that edge); beats held in the skid buffer at a sample-domain
   reset are discarded (they are in flight), and the skid buffer also flushes
   while the FIFO write side is not resumed, so that every beat written after
   a resume was accepted after that resume.

@@ -85,14 +85,22 @@ Top-level tests
                         midnight, table write while the scanner runs
    ``top_fuzzy``        at least 1000 random temperature and oxygen points
                         streamed; feed percentage in use against the model;
-                        prints the largest error in LSB (target 1)
+                        prints the largest error in LSB (target 1); then a
+                        random parameter set staged and committed and 200
+                        points against the model, the copy taken at the
+                        ``FZ_COMMIT`` write, a second commit while one is
+                        pending ignored
    ``top_time``         back-to-back TIME_NOW reads with a short divisor,
                         across 23:59:59 to midnight; prints the torn-read
                         count (target 0)
-   ``top_faults``       rail, loop below 4 mA, spike, stale on each input:
-                        latency in samples (target 8), SAFE_FEED forced, IRQ
+   ``top_faults``       rail, loop below 4 mA, spike on each input: latency
+                        in samples (target 8); stale in core cycles against
+                        ``STALE_LIMIT``, its enable and limit changes;
+                        SAFE_FEED forced and held until an inference started
+                        after the recovery completes; IRQ, W1C, mask
    ``top_resets``       reset of each domain during traffic, timebase reset in
-                        the middle of an active entry; stream backpressure
+                        the middle of an active entry, timebase clock stop,
+                        overlapping resets; stream backpressure
    ``top_regs``         register map: reset values, RW/RO/W1C, WSTRB, every
                         SLVERR case
    ===================  =========================================================
@@ -114,6 +122,10 @@ Each is counted by the test named and printed; a count of zero fails it.
 * C3 busy rejection (``top_regs``)
 * C3 command caught by a timebase reset and applied afterwards
   (``top_resets``)
+* timebase clock stopped while entries are active: time invalid within
+  ``SNAP_TIMEOUT``, safe levels, valid again on restart (``top_resets``)
+* AUTO outputs at their safe levels within one core cycle of
+  ``o_time_valid`` falling (``top_resets``)
 * commit rejected by the consistency check (``top_regs``, ``fuzzy``)
 * scan overrun (``scheduler``)
 
@@ -147,12 +159,11 @@ sign-off campaign.
                        ``time_set`` not cleared by reset; CMD_BUSY         caught after a
                        ignoring the crossing; time fields not reset;       midnight case was
                        latch not cleared on invalid time; AUTO outputs     added; AUTO/time
-                       ignoring time valid                                 valid not caught
-                                                                           here (one cycle,
-                                                                           vector valid falls
-                                                                           next)
-   ``outputs``         AUTO outputs ignoring time valid (the bug that      caught (Verilator,
-                       ``top_resets`` misses)                              seed 1)
+                       ignoring time valid                                 valid caught once the
+                                                                           one-cycle gating
+                                                                           check was added
+   ``outputs``         AUTO outputs ignoring time valid                    caught (Verilator,
+                                                                           seed 1)
    ``stream_rx``       five faults in ``feed_stream_rx`` (accept while     all caught
                        tready low, tready from a gate, and others)
    ``top_time``        a torn snapshot in ``feed_timebase``                caught

@@ -1,11 +1,16 @@
 // AXI4-Lite master bus-functional model: write and read tasks with random
 // valid/ready delays and all three AW/W orders, plus a protocol monitor that
-// checks every channel of the bus with immediate checks (Icarus and Verilator).
+// checks every channel of the bus with immediate checks (Icarus and Verilator)
+// and check_idle() for the end of a test.
 `timescale 1ps / 1ps
 
 module axil_master_bfm #(
-    parameter int ADDR_W  = 13,
-    parameter int TIMEOUT = 20000
+    parameter int ADDR_W = 13,
+    parameter int TIMEOUT = 20000,
+    // Core cycles after the raw reset rises during which the slave is still
+    // in its internal reset (doc/clocks.rst: at least 66) and must not
+    // present a response.
+    parameter int RST_HOLD_CYCLES = 66
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -47,8 +52,25 @@ module axil_master_bfm #(
   longint unsigned last_r_time = 0;
   longint unsigned last_b_time = 0;
 
-  int unsigned rng_state = 32'h1234_5678;
-  int seed_arg;
+  longint unsigned n_idle_checks = 0;  // check_idle() calls
+
+  function automatic int seed_from_plusarg();
+    int seed_val;
+    if (!$value$plusargs("seed=%d", seed_val)) seed_val = 1;
+    return seed_val;
+  endfunction
+
+  function automatic int unsigned rng_start_state();
+    int unsigned state;
+    state = 32'h9E37_79B9 ^ (seed_from_plusarg() * 32'h0101_0107 + 32'h55);
+    if (state == 0) state = 1;
+    return state;
+  endfunction
+
+  // Both set by their declarations, before any initial block runs, so a
+  // test that draws from rnd() at time 0 gets the seeded sequence.
+  int seed_arg = seed_from_plusarg();
+  int unsigned rng_state = rng_start_state();
 
   function automatic int unsigned rnd(input int unsigned range);
     rng_state = rng_state ^ (rng_state << 13);
@@ -64,9 +86,6 @@ module axil_master_bfm #(
   endtask
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed_arg)) seed_arg = 1;
-    rng_state = 32'h9E37_79B9 ^ (seed_arg * 32'h0101_0107 + 32'h55);
-    if (rng_state == 0) rng_state = 1;
     n_order[0] = 0;
     n_order[1] = 0;
     n_order[2] = 0;
@@ -230,36 +249,79 @@ module axil_master_bfm #(
   // ---------------------------------------------------------------------------
   // Protocol monitor: valid held until ready with a stable payload on all five
   // channels, no response without its request, legal response codes, no
-  // unknown control bits while out of reset.
+  // unknown control bits while out of reset, no response while the core reset
+  // input is low or in the slave's internal reset after it.
   // ---------------------------------------------------------------------------
   bit aw_stall_q, w_stall_q, ar_stall_q, b_stall_q, r_stall_q;
   logic [ADDR_W-1:0] awaddr_q, araddr_q;
+  logic [2:0] awprot_q, arprot_q;
   logic [31:0] wdata_q, rdata_q;
   logic [3:0] wstrb_q;
   logic [1:0] bresp_q, rresp_q;
   longint unsigned aw_cnt, w_cnt, b_cnt, ar_cnt, r_cnt;
   bit rst_seen = 0;
+  // Edges seen with the reset input low in the current reset, and edges
+  // since it rose (both saturating). The slave's response flops take their
+  // reset value at the first edge in reset; at power-on, when the reset
+  // input has been low from time 0 with no falling edge to clear the reset
+  // bridge, at the second.
+  int rst_low_edges = 0;
+  int rst_high_edges = 0;
+  bit first_rst_done = 0;
+  longint unsigned n_rst_resp_checks = 0;
+
+  // Response flops already cleared by this reset (value seen at this edge
+  // comes from an edge in reset).
+  function automatic bit resp_in_reset();
+    if (!first_rst_done) return rst_low_edges >= 2;
+    return rst_low_edges >= 1;
+  endfunction
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rst_seen   <= 1'b1;
-      aw_stall_q <= 1'b0;
-      w_stall_q  <= 1'b0;
-      ar_stall_q <= 1'b0;
-      b_stall_q  <= 1'b0;
-      r_stall_q  <= 1'b0;
-      aw_cnt     <= 0;
-      w_cnt      <= 0;
-      b_cnt      <= 0;
-      ar_cnt     <= 0;
-      r_cnt      <= 0;
+      if (resp_in_reset()) begin
+        n_rst_resp_checks <= n_rst_resp_checks + 1;
+        if (i_bvalid !== 1'b0 || i_rvalid !== 1'b0)
+          bfm_fail($sformatf(
+                   "bvalid %b rvalid %b while the core reset input is low", i_bvalid, i_rvalid));
+      end
+      if (rst_low_edges < 1000) rst_low_edges <= rst_low_edges + 1;
+      rst_high_edges <= 0;
+      rst_seen       <= 1'b1;
+      aw_stall_q     <= 1'b0;
+      w_stall_q      <= 1'b0;
+      ar_stall_q     <= 1'b0;
+      b_stall_q      <= 1'b0;
+      r_stall_q      <= 1'b0;
+      aw_cnt         <= 0;
+      w_cnt          <= 0;
+      b_cnt          <= 0;
+      ar_cnt         <= 0;
+      r_cnt          <= 0;
     end else if (rst_seen) begin
+      if (rst_low_edges != 0) first_rst_done <= 1'b1;
+      rst_low_edges <= 0;
+      if (rst_high_edges < 1000) rst_high_edges <= rst_high_edges + 1;
       if ((^{i_awready, i_wready, i_bvalid, i_arready, i_rvalid}) === 1'bx)
         bfm_fail("unknown ready/valid from the slave");
+      // The edge at which the reset input is first seen high still samples
+      // flops set at an edge in reset; the internal reset holds them after.
+      if (rst_high_edges < RST_HOLD_CYCLES) begin
+        n_rst_resp_checks <= n_rst_resp_checks + 1;
+        if (i_bvalid !== 1'b0 || i_rvalid !== 1'b0)
+          bfm_fail($sformatf(
+                   "bvalid %b rvalid %b %0d cycles after the core reset input rose (internal reset)",
+                   i_bvalid,
+                   i_rvalid,
+                   rst_high_edges
+                   ));
+      end
       if (aw_stall_q && (!o_awvalid || o_awaddr != awaddr_q)) bfm_fail("AW changed before awready");
+      if (aw_stall_q && o_awprot !== awprot_q) bfm_fail("awprot changed before awready");
       if (w_stall_q && (!o_wvalid || o_wdata != wdata_q || o_wstrb != wstrb_q))
         bfm_fail("W changed before wready");
       if (ar_stall_q && (!o_arvalid || o_araddr != araddr_q)) bfm_fail("AR changed before arready");
+      if (ar_stall_q && o_arprot !== arprot_q) bfm_fail("arprot changed before arready");
       if (b_stall_q && (!i_bvalid || i_bresp !== bresp_q))
         bfm_fail("bvalid dropped or bresp changed before bready");
       if (r_stall_q && (!i_rvalid || i_rdata !== rdata_q || i_rresp !== rresp_q))
@@ -282,6 +344,8 @@ module axil_master_bfm #(
       r_stall_q  <= i_rvalid && !o_rready;
       awaddr_q   <= o_awaddr;
       araddr_q   <= o_araddr;
+      awprot_q   <= o_awprot;
+      arprot_q   <= o_arprot;
       wdata_q    <= o_wdata;
       wstrb_q    <= o_wstrb;
       bresp_q    <= i_bresp;
@@ -294,5 +358,39 @@ module axil_master_bfm #(
       r_cnt      <= r_cnt + ((i_rvalid && o_rready) ? 1 : 0);
     end
   end
+
+  // Fails if a transfer is outstanding: a valid of the master still up, an
+  // AW or W handshake without its B, an AR without its R, or a response
+  // presented by the slave. Waits 1 ps so that the monitor's counters include
+  // a handshake at the current edge. A test may call it at its end.
+  task automatic check_idle(input string who);
+    #1;
+    n_idle_checks++;
+    if (o_awvalid !== 1'b0 || o_wvalid !== 1'b0 || o_arvalid !== 1'b0)
+      bfm_fail($sformatf(
+               "%s: request still driven (awvalid %b wvalid %b arvalid %b)",
+               who,
+               o_awvalid,
+               o_wvalid,
+               o_arvalid
+               ));
+    if (aw_cnt != b_cnt || w_cnt != b_cnt)
+      bfm_fail($sformatf(
+               "%s: write outstanding (%0d AW, %0d W, %0d B handshakes)", who, aw_cnt, w_cnt, b_cnt
+               ));
+    if (ar_cnt != r_cnt)
+      bfm_fail($sformatf("%s: read outstanding (%0d AR, %0d R handshakes)", who, ar_cnt, r_cnt));
+    if (i_bvalid === 1'b1 || i_rvalid === 1'b1)
+      bfm_fail($sformatf("%s: response pending (bvalid %b rvalid %b)", who, i_bvalid, i_rvalid));
+  endtask
+
+  final
+    $display(
+        "axil_master_bfm: %0d writes, %0d reads, %0d reset response checks, %0d idle checks",
+        n_writes,
+        n_reads,
+        n_rst_resp_checks,
+        n_idle_checks
+    );
 
 endmodule

@@ -1,7 +1,8 @@
 // AXI4-Stream source bus-functional model: send(channel, code) with random
 // tvalid gaps, beat held stable under backpressure, stall-cycle counter and
-// a protocol monitor. A beat in flight when the stream reset asserts is
-// dropped (tvalid falls in reset) and reported as not accepted.
+// a protocol monitor (tready known, 0 in reset and changing only at clock
+// edges). A beat in flight when the stream reset asserts is dropped (tvalid
+// falls in reset) and reported as not accepted.
 `timescale 1ps / 1ps
 
 module axis_source_bfm #(
@@ -24,8 +25,22 @@ module axis_source_bfm #(
   longint unsigned last_accept_time = 0;  // ps
   longint unsigned n_sent_chan[8];
 
-  int unsigned rng_state = 32'h2468_ACE1;
-  int seed_arg;
+  function automatic int seed_from_plusarg();
+    int seed_val;
+    if (!$value$plusargs("seed=%d", seed_val)) seed_val = 1;
+    return seed_val;
+  endfunction
+
+  function automatic int unsigned rng_start_state();
+    int unsigned state;
+    state = 32'h85EB_CA6B ^ (seed_from_plusarg() * 32'h0001_0003 + 32'h77);
+    if (state == 0) state = 1;
+    return state;
+  endfunction
+
+  // Both set by their declarations, before any initial block runs.
+  int seed_arg = seed_from_plusarg();
+  int unsigned rng_state = rng_start_state();
 
   function automatic int unsigned rnd(input int unsigned range);
     rng_state = rng_state ^ (rng_state << 13);
@@ -41,9 +56,6 @@ module axis_source_bfm #(
   endtask
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed_arg)) seed_arg = 1;
-    rng_state = 32'h85EB_CA6B ^ (seed_arg * 32'h0001_0003 + 32'h77);
-    if (rng_state == 0) rng_state = 1;
     for (int i = 0; i < 8; i++) n_sent_chan[i] = 0;
     o_tvalid = 1'b0;
     o_tdata  = '0;
@@ -111,6 +123,56 @@ module axis_source_bfm #(
   logic [15:0] tdata_q;
   logic [2:0] tuser_q;
   bit rst_seen = 0;
+  // tready is a flop of the sample domain with a synchronous reset from the
+  // domain's reset bridge, which the raw reset clears asynchronously: the
+  // value after the first edge in reset is 0. At power-on the raw reset is
+  // low from time 0 with no falling edge to clear the bridge, so the flop
+  // clears one edge later.
+  int rst_low_edges = 0;
+  bit first_rst_done = 0;
+  longint unsigned n_tready_rst_checks = 0;
+  longint unsigned n_tready_changes = 0;
+  longint unsigned last_edge_time = 0;  // ps, last rising edge of i_clk
+
+  function automatic bit tready_in_reset();
+    if (!first_rst_done) return rst_low_edges >= 2;
+    return rst_low_edges >= 1;
+  endfunction
+
+  always @(posedge i_clk) begin
+    last_edge_time = $time;
+    if (!i_rst_n) begin
+      if (tready_in_reset()) begin
+        n_tready_rst_checks <= n_tready_rst_checks + 1;
+        if (i_tready !== 1'b0)
+          bfm_fail($sformatf("tready %b while the stream reset is low", i_tready));
+      end
+      if (rst_low_edges < 1000) rst_low_edges <= rst_low_edges + 1;
+    end else if (i_rst_n === 1'b1 && rst_low_edges != 0) begin
+      // First edge out of reset: tready was set at an edge in reset.
+      if (tready_in_reset()) begin
+        n_tready_rst_checks <= n_tready_rst_checks + 1;
+        if (i_tready !== 1'b0)
+          bfm_fail($sformatf("tready %b at the first edge after the stream reset", i_tready));
+      end
+      first_rst_done <= 1'b1;
+      rst_low_edges  <= 0;
+    end
+  end
+
+  // tready is registered: any change away from a rising edge of the sample
+  // clock (a combinational path or a flop on another clock) is a failure.
+  always @(i_tready) begin
+    if (rst_seen && $time != last_edge_time) begin
+      bfm_fail($sformatf(
+               "tready changed to %b away from a sample-clock edge (last edge @%0t ps)",
+               i_tready,
+               last_edge_time
+               ));
+    end
+    n_tready_changes++;
+  end
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       rst_seen <= 1'b1;
@@ -126,4 +188,13 @@ module axis_source_bfm #(
     end
   end
 
+  final
+    $display(
+        "axis_source_bfm: %0d beats sent, %0d dropped, %0d tready reset checks, %0d %s",
+        n_sent,
+        n_dropped,
+        n_tready_rst_checks,
+        n_tready_changes,
+        "tready edges checked"
+    );
 endmodule

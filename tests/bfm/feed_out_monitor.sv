@@ -1,12 +1,16 @@
 // Output monitor of feed_ctrl: records every o_feed_en edge with the time
 // (ps), the core cycle and the testbench's time of day; records o_irq edges;
 // checks that no output is unknown once the core reset has been applied and
-// that the enables, o_irq and o_time_valid are 0 while the core is in reset.
+// the reset values while the core reset input is low and in the internal
+// reset after it: enables, o_irq and o_time_valid 0, o_safe_active 1.
 `timescale 1ps / 1ps
 
 module feed_out_monitor #(
-    parameter int N_OUT     = 8,
-    parameter int MAX_EDGES = 4096
+    parameter int N_OUT           = 8,
+    parameter int MAX_EDGES       = 4096,
+    // Core cycles after the raw reset rises that the internal core reset
+    // still holds (doc/clocks.rst: at least 66).
+    parameter int RST_HOLD_CYCLES = 66
 ) (
     input logic             i_clk,
     input logic             i_rst_n,        // raw core reset input
@@ -42,6 +46,9 @@ module feed_out_monitor #(
   longint unsigned last_tv_rise_time = 0;
 
   int rst_low_cycles = 0;
+  int rst_high_cycles = 0;  // edges since the raw reset rose (saturating)
+  bit reset_checked = 0;  // the last reset lasted long enough to be checked
+  longint unsigned n_rst_checks = 0;  // edges at which the reset values were checked
   bit armed = 0;
   logic [N_OUT-1:0] feed_q;
   logic irq_q, safe_q, tv_q;
@@ -56,18 +63,37 @@ module feed_out_monitor #(
     n_edges = 0;
   endtask
 
+  // Reset values (doc/units.rst: outputs 0 in reset; doc/fuzzy.rst:
+  // safe_active resets to 1).
+  task automatic check_reset_values(input string when);
+    n_rst_checks <= n_rst_checks + 1;
+    if (i_feed_en !== '0) mon_fail($sformatf("o_feed_en = %b %s", i_feed_en, when));
+    if (i_irq !== 1'b0) mon_fail($sformatf("o_irq = %b %s", i_irq, when));
+    if (i_time_valid !== 1'b0) mon_fail($sformatf("o_time_valid = %b %s", i_time_valid, when));
+    if (i_safe_active !== 1'b1) mon_fail($sformatf("o_safe_active = %b %s", i_safe_active, when));
+  endtask
+
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
     if (!i_rst_n) begin
       if (rst_low_cycles < 1000) rst_low_cycles <= rst_low_cycles + 1;
+      rst_high_cycles <= 0;
       if (rst_low_cycles >= 2) begin
         armed <= 1'b1;
-        if (i_feed_en !== '0) mon_fail($sformatf("o_feed_en = %b in core reset", i_feed_en));
-        if (i_irq !== 1'b0) mon_fail("o_irq not 0 in core reset");
-        if (i_time_valid !== 1'b0) mon_fail("o_time_valid not 0 in core reset");
+        reset_checked <= 1'b1;
+        check_reset_values("in core reset");
       end
     end else begin
       rst_low_cycles <= 0;
+      if (rst_high_cycles < 1000) rst_high_cycles <= rst_high_cycles + 1;
+      // The internal reset lasts at least RST_HOLD_CYCLES edges after the raw
+      // reset rises; outputs sampled at those edges still hold reset values.
+      if (reset_checked && i_rst_n === 1'b1) begin
+        if (rst_high_cycles < RST_HOLD_CYCLES)
+          check_reset_values($sformatf("%0d cycles after the core reset input rose", rst_high_cycles
+                             ));
+        else reset_checked <= 1'b0;
+      end
     end
     if (armed) begin
       if ((^{i_feed_en, i_irq, i_time_valid, i_safe_active}) === 1'bx)
@@ -118,5 +144,12 @@ module feed_out_monitor #(
       have_q <= 1'b1;
     end
   end
+
+  final
+    $display(
+        "feed_out_monitor: %0d reset-value checks, %0d feed_en edges recorded",
+        n_rst_checks,
+        n_edges
+    );
 
 endmodule

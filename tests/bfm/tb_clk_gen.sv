@@ -2,7 +2,7 @@
 // sample 100 MHz, timebase 50 MHz, each with a random start phase; the sample
 // and timebase periods carry a small seed-dependent offset (< 0.1 %) so that
 // the phase between the domains sweeps during a run. Holds the cycle
-// watchdog that ends a hung test with FAIL.
+// watchdog that ends a hung test with FAIL; tb_clk_stop stops the timebase.
 `timescale 1ps / 1ps
 
 module tb_clk_gen #(
@@ -17,8 +17,26 @@ module tb_clk_gen #(
 
   longint unsigned watchdog_limit = 4_000_000;  // core cycles
   longint unsigned core_cycles = 0;
-  int seed_arg;
-  int unsigned rng_state;
+  // 1: the timebase clock stops low at the end of its current high phase;
+  // back to 0: it restarts after a full low phase.
+  bit tb_clk_stop = 1'b0;
+
+  function automatic int seed_from_plusarg();
+    int seed_val;
+    if (!$value$plusargs("seed=%d", seed_val)) seed_val = 1;
+    return seed_val;
+  endfunction
+
+  function automatic int unsigned rng_start_state();
+    int unsigned state;
+    state = 32'hC2B2_AE35 ^ (seed_from_plusarg() * 32'h0100_0193 + 32'h31);
+    if (state == 0) state = 1;
+    return state;
+  endfunction
+
+  // Both set by their declarations, before any initial block runs.
+  int seed_arg = seed_from_plusarg();
+  int unsigned rng_state = rng_start_state();
   int core_phase, smp_phase, tb_phase;
   int smp_half_a, smp_half_b, tb_half_a, tb_half_b;
 
@@ -31,13 +49,10 @@ module tb_clk_gen #(
   endfunction
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed_arg)) seed_arg = 1;
-    rng_state = 32'hC2B2_AE35 ^ (seed_arg * 32'h0100_0193 + 32'h31);
-    if (rng_state == 0) rng_state = 1;
     core_phase = rnd(CORE_PS);
     smp_phase  = rnd(SMP_PS);
     tb_phase   = rnd(TB_PS);
-    // Period offsets: sample +0..7 ps, timebase +0..13 ps (split over halves).
+    // Period offsets: sample +0..7 ps, timebase +0..12 ps (0..6 ps per half).
     smp_half_a = SMP_PS / 2;
     smp_half_b = SMP_PS / 2 + rnd(8);
     tb_half_a  = TB_PS / 2 + rnd(7);
@@ -72,7 +87,14 @@ module tb_clk_gen #(
     #1;
     #(tb_phase);
     forever begin
-      #(tb_half_a) o_tb_clk = 1'b1;
+      #(tb_half_a);
+      // Stopped: hold low; after the restart a full low phase precedes the
+      // next rising edge (no short pulse at either end).
+      while (tb_clk_stop) begin
+        wait (!tb_clk_stop);
+        #(tb_half_a);
+      end
+      o_tb_clk = 1'b1;
       #(tb_half_b) o_tb_clk = 1'b0;
     end
   end

@@ -5,10 +5,15 @@
 
   import feed_pkg::*;
 
-  int seed;
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-  end
+  // The seed is set by its declaration, before any initial block runs, so
+  // the test's own initial block and power_on_reset see it at time 0.
+  function automatic int tb_seed_arg();
+    int seed_val;
+    if (!$value$plusargs("seed=%d", seed_val)) seed_val = 1;
+    return seed_val;
+  endfunction
+
+  int seed = tb_seed_arg();
 
   // ---------------------------------------------------------------------------
   // Clocks, resets, DUT and models
@@ -18,18 +23,18 @@
   logic smp_rst_n = 1'b0;
   logic tb_rst_n = 1'b0;
 
-  logic        awvalid, awready, wvalid, wready, bvalid, bready;
-  logic        arvalid, arready, rvalid, rready;
+  logic awvalid, awready, wvalid, wready, bvalid, bready;
+  logic arvalid, arready, rvalid, rready;
   logic [12:0] awaddr, araddr;
   logic [2:0] awprot, arprot;
   logic [31:0] wdata, rdata;
   logic [3:0] wstrb;
   logic [1:0] bresp, rresp;
-  logic        tvalid, tready;
+  logic tvalid, tready;
   logic [15:0] tdata;
-  logic [2:0] tuser;
-  logic [7:0] feed_en;
-  logic        irq, time_valid_out, safe_active_out;
+  logic [ 2:0] tuser;
+  logic [ 7:0] feed_en;
+  logic irq, time_valid_out, safe_active_out;
   logic [16:0] tb_tod = '0;  // testbench's time of day (seconds), for the monitor
 
   tb_clk_gen u_clk (
@@ -39,39 +44,39 @@
   );
 
   feed_ctrl u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_smp_clk      (smp_clk),
-      .i_smp_rst_n    (smp_rst_n),
-      .i_tb_clk       (tb_clk),
-      .i_tb_rst_n     (tb_rst_n),
-      .i_axil_awvalid (awvalid),
-      .i_axil_awaddr  (awaddr),
-      .i_axil_awprot  (awprot),
-      .o_axil_awready (awready),
-      .i_axil_wvalid  (wvalid),
-      .i_axil_wdata   (wdata),
-      .i_axil_wstrb   (wstrb),
-      .o_axil_wready  (wready),
-      .o_axil_bvalid  (bvalid),
-      .o_axil_bresp   (bresp),
-      .i_axil_bready  (bready),
-      .i_axil_arvalid (arvalid),
-      .i_axil_araddr  (araddr),
-      .i_axil_arprot  (arprot),
-      .o_axil_arready (arready),
-      .o_axil_rvalid  (rvalid),
-      .o_axil_rdata   (rdata),
-      .o_axil_rresp   (rresp),
-      .i_axil_rready  (rready),
-      .i_axis_tvalid  (tvalid),
-      .o_axis_tready  (tready),
-      .i_axis_tdata   (tdata),
-      .i_axis_tuser   (tuser),
-      .o_feed_en      (feed_en),
-      .o_irq          (irq),
-      .o_time_valid   (time_valid_out),
-      .o_safe_active  (safe_active_out)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_smp_clk     (smp_clk),
+      .i_smp_rst_n   (smp_rst_n),
+      .i_tb_clk      (tb_clk),
+      .i_tb_rst_n    (tb_rst_n),
+      .i_axil_awvalid(awvalid),
+      .i_axil_awaddr (awaddr),
+      .i_axil_awprot (awprot),
+      .o_axil_awready(awready),
+      .i_axil_wvalid (wvalid),
+      .i_axil_wdata  (wdata),
+      .i_axil_wstrb  (wstrb),
+      .o_axil_wready (wready),
+      .o_axil_bvalid (bvalid),
+      .o_axil_bresp  (bresp),
+      .i_axil_bready (bready),
+      .i_axil_arvalid(arvalid),
+      .i_axil_araddr (araddr),
+      .i_axil_arprot (arprot),
+      .o_axil_arready(arready),
+      .o_axil_rvalid (rvalid),
+      .o_axil_rdata  (rdata),
+      .o_axil_rresp  (rresp),
+      .i_axil_rready (rready),
+      .i_axis_tvalid (tvalid),
+      .o_axis_tready (tready),
+      .i_axis_tdata  (tdata),
+      .i_axis_tuser  (tuser),
+      .o_feed_en     (feed_en),
+      .o_irq         (irq),
+      .o_time_valid  (time_valid_out),
+      .o_safe_active (safe_active_out)
   );
 
   axil_master_bfm u_axil (
@@ -160,8 +165,8 @@
     logic [1:0] resp;
     u_axil.write(addr, data, strb, resp);
     if (resp !== RESP_OKAY)
-      fail($sformatf("write 0x%03h = 0x%08h strb %b: response %b, expected OKAY", addr, data, strb,
-                     resp));
+      fail($sformatf(
+           "write 0x%03h = 0x%08h strb %b: response %b, expected OKAY", addr, data, strb, resp));
   endtask
 
   task automatic wr(input logic [12:0] addr, input logic [31:0] data);
@@ -174,12 +179,19 @@
     u_axil.write(addr, data, strb, resp);
     n_checks++;
     if (resp !== exp)
-      fail($sformatf("%s: write 0x%04h = 0x%08h strb %b: response %b, expected %b", msg, addr,
-                     data, strb, resp, exp));
+      fail($sformatf(
+           "%s: write 0x%04h = 0x%08h strb %b: response %b, expected %b",
+           msg,
+           addr,
+           data,
+           strb,
+           resp,
+           exp
+           ));
   endtask
 
   task automatic rd_expect_resp(input logic [12:0] addr, input logic [1:0] exp, input string msg);
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     logic [31:0] data;
     u_axil.read(addr, data, resp);
     n_checks++;
@@ -193,8 +205,8 @@
     rd(addr, data);
     n_checks++;
     if ((data & mask) !== (exp & mask))
-      fail($sformatf("%s: read 0x%04h = 0x%08h, expected 0x%08h (mask 0x%08h)", msg, addr, data,
-                     exp, mask));
+      fail($sformatf(
+           "%s: read 0x%04h = 0x%08h, expected 0x%08h (mask 0x%08h)", msg, addr, data, exp, mask));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -209,27 +221,27 @@
   endfunction
 
   function automatic logic [16:0] sod2tod(input int sod);
-    int h, m, s;
-    h = sod / 3600;
-    m = (sod / 60) % 60;
-    s = sod % 60;
-    return {5'(h), 6'(m), 6'(s)};
+    int hours, minutes, seconds;
+    hours   = sod / 3600;
+    minutes = (sod / 60) % 60;
+    seconds = sod % 60;
+    return {5'(hours), 6'(minutes), 6'(seconds)};
   endfunction
 
   function automatic int tod2sod(input logic [16:0] tod);
     return 3600 * int'(tod[16:12]) + 60 * int'(tod[11:6]) + int'(tod[5:0]);
   endfunction
 
-  function automatic int sod_add(input int sod, input int d);
-    int r;
-    r = (sod + d) % 86400;
-    if (r < 0) r += 86400;
-    return r;
+  function automatic int sod_add(input int sod, input int delta);
+    int sum;
+    sum = (sod + delta) % 86400;
+    if (sum < 0) sum += 86400;
+    return sum;
   endfunction
 
   // ON/OFF word: {000, info[3:0], modifier, device[6:0], hour, minute, second}.
   function automatic logic [31:0] entry_word(input int info, input int modifier, input int dev,
-                                              input int sod);
+                                             input int sod);
     return {3'b000, 4'(info), 1'(modifier), 7'(dev), sod2tod(sod)};
   endfunction
 
@@ -237,8 +249,8 @@
     #(ns * 1000);
   endtask
 
-  task automatic wait_core(input int n);
-    repeat (n) @(posedge clk);
+  task automatic wait_core(input int n_cycles);
+    repeat (n_cycles) @(posedge clk);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -275,26 +287,26 @@
   endtask
 
   task automatic wait_scrub_done();
-    logic [31:0] st;
-    int n;
+    logic [31:0] status;
+    int n_reads;
     wait_ns(200);
-    n = 0;
+    n_reads = 0;
     do begin
-      rd(REG_STATUS, st);
-      n++;
-      if (n > 5000) fail("STATUS.SCRUB_BUSY stuck at 1");
-    end while (st[ST_SCRUB_BUSY]);
+      rd(REG_STATUS, status);
+      n_reads++;
+      if (n_reads > 5000) fail("STATUS.SCRUB_BUSY stuck at 1");
+    end while (status[ST_SCRUB_BUSY]);
   endtask
 
   task automatic wait_cmd_idle();
-    logic [31:0] st;
-    int n;
-    n = 0;
+    logic [31:0] status;
+    int n_reads;
+    n_reads = 0;
     do begin
-      rd(REG_STATUS, st);
-      n++;
-      if (n > 5000) fail("STATUS.CMD_BUSY stuck at 1");
-    end while (st[ST_CMD_BUSY]);
+      rd(REG_STATUS, status);
+      n_reads++;
+      if (n_reads > 5000) fail("STATUS.CMD_BUSY stuck at 1");
+    end while (status[ST_CMD_BUSY]);
   endtask
 
   task automatic set_div(input int div);
@@ -317,15 +329,15 @@
   endtask
 
   task automatic wait_time_valid(input int max_reads);
-    bit v;
-    int sod, n;
+    bit valid;
+    int sod, n_reads;
     logic [31:0] raw;
-    n = 0;
-    v = 0;
-    while (!v) begin
-      read_time(v, sod, raw);
-      n++;
-      if (n > max_reads) fail("time did not become valid");
+    n_reads = 0;
+    valid   = 0;
+    while (!valid) begin
+      read_time(valid, sod, raw);
+      n_reads++;
+      if (n_reads > max_reads) fail("time did not become valid");
     end
     tb_tod = 17'(sod);
   endtask

@@ -25,6 +25,10 @@ Files written to tests/cases/:
 * top_fuzzy.txt: ``tcode ocode fp_in_use`` (default calibration except
   IIR_SHIFT = 0 on both inputs, default fuzzy set, SAFE_FEED 18204).
 * durations.txt: ``on_sod off_sod fp eff_off``.
+* top_fuzzy_commit.txt: one random consistent parameter set as the 30
+  FZ_STAGE words ``0 word value`` (value unsigned 32-bit), then points
+  ``1 tcode ocode fired fp_in_use`` (calibration as top_fuzzy.txt, that set
+  committed, SAFE_FEED 18204 when no rule fires).
 """
 
 import os
@@ -465,12 +469,107 @@ def gen_durations(rng):
     print(f"durations.txt: {len(cases)} cases")
 
 
+# ---------------------------------------------------------------------------
+# Top-level commit of a random parameter set, and points against it
+# ---------------------------------------------------------------------------
+def fz_stage_words(p):
+    """The 30 words of the fuzzy parameter block (register map layout)."""
+    words = []
+    for i in range(2):
+        for s in range(5):
+            a, b, c, d = [int(v) & 0xFFFF for v in p.bp[i][s]]
+            words += [(b << 16) | a, (d << 16) | c]
+    for t in range(5):
+        row = 0
+        for o in range(5):
+            row |= ((int(p.enable[t, o]) << 3) | int(p.conseq[t, o])) << (4 * o)
+        words.append(row)
+    words += [int(v) for v in p.center]
+    return words
+
+
+def gen_top_fuzzy_commit(rng):
+    d_t, d_o = fm.SENSE_CFG_DEFAULT
+    # Temperature: trapezoids and triangles from 0 degC up, each overlapping
+    # its neighbour or leaving a gap (no set holds there, so no rule fires);
+    # a left shoulder, none on the right. Oxygen: a ladder with shoulders.
+    bp_t = []
+    cursor = 0
+    for _ in range(5):
+        a = cursor
+        b = a + rng.randint(200, 900)
+        c = b + rng.choice([0, rng.randint(0, 600)])
+        d = c + rng.randint(200, 900)
+        bp_t.append([a, b, c, d])
+        cursor = d + rng.randint(-600, 500)
+    bp_t[0][0] = bp_t[0][1] = MIN
+    bp_o = ladder(rng, 100, 2600)
+    enable = [[int(rng.random() > 0.15) for _ in range(5)] for _ in range(5)]
+    enable[rng.randint(0, 4)] = [0] * 5      # one temperature row never fires
+    conseq = [[rng.randint(0, 4) if enable[t][o] else rng.randint(0, 7)
+               for o in range(5)] for t in range(5)]
+    center = [rng.randint(0, 32768) for _ in range(5)]
+    center[rng.randint(0, 4)] = 32768
+    p = fm.FzParams(bp=np.array([bp_t, bp_o], dtype=np.int64),
+                    enable=np.array(enable, dtype=np.int64),
+                    conseq=np.array(conseq, dtype=np.int64),
+                    center=np.array(center, dtype=np.int64))
+    assert fm.fz_params_valid(p)
+
+    def code_near(cfg, lo, hi, target):
+        near = [c for c in range(lo, hi + 1)
+                if abs(fm.scale(c, cfg.gain, cfg.offset) - target) <= 2]
+        return rng.choice(near) if near else rng.randint(lo, hi)
+
+    # codes from 1 degC below the first ramp to 0.5 degC above the last set
+    t_lo = min(c for c in range(17, 4079) if fm.scale(c, d_t.gain, d_t.offset) >= -256)
+    t_hi = max(c for c in range(17, 4079)
+               if fm.scale(c, d_t.gain, d_t.offset) <= bp_t[4][3] + 128)
+    pts = []
+    finite_t = [int(v) for v in p.bp[0].reshape(-1) if MIN < v < MAX]
+    finite_o = [int(v) for v in p.bp[1].reshape(-1) if MIN < v < MAX]
+    for _ in range(40):
+        # codes next to a breakpoint of one input
+        if rng.random() < 0.5:
+            pts.append((code_near(d_t, 17, 4078, rng.choice(finite_t)),
+                        rng.randint(621, 4078)))
+        else:
+            pts.append((rng.randint(t_lo, t_hi),
+                        code_near(d_o, 621, 4078, rng.choice(finite_o))))
+    while len(pts) < 200:
+        # mostly where the temperature sets lie, a few anywhere
+        if rng.random() < 0.95:
+            pts.append((rng.randint(t_lo, t_hi), rng.randint(621, 4078)))
+        else:
+            pts.append((rng.randint(17, 4078), rng.randint(621, 4078)))
+    rows = []
+    for tcode, ocode in pts:
+        x_t = fm.scale(tcode, d_t.gain, d_t.offset)
+        x_o = fm.scale(ocode, d_o.gain, d_o.offset)
+        fired, fp = fm.infer(x_t, x_o, p)
+        rows.append((tcode, ocode, int(fired), fm.fp_in_use(1, 1, 1, bool(fired), int(fp))))
+    n_fired = sum(r[2] for r in rows)
+    assert 20 <= len(rows) - n_fired <= 80, "parameter set gives too few or too many misses"
+    lines = ["# top_fuzzy_commit.txt: 0 word value (the 30 FZ_STAGE words of one random "
+             "consistent set) | 1 tcode ocode fired fp_in_use; calibration as "
+             "top_fuzzy.txt, SAFE_FEED 18204",
+             "# set as bp[input][set][a,b,c,d] (40), rule[t][o] = enable*8+consequent (25), "
+             "center[k] (5): " + ints(*p.as_list()),
+             f"# {len(rows)} points, {n_fired} fired, {len(rows) - n_fired} not fired"]
+    lines += [ints(0, w, v) for w, v in enumerate(fz_stage_words(p))]
+    lines += [ints(1, *r) for r in rows]
+    write("top_fuzzy_commit.txt", lines)
+    print(f"top_fuzzy_commit.txt: {len(rows)} points, {n_fired} fired, "
+          f"{len(rows) - n_fired} not fired (SAFE_FEED)")
+
+
 def main():
     os.makedirs(OUT, exist_ok=True)
     gen_fuzzy(random.Random(20101))
     gen_sense(random.Random(20102))
     gen_top_fuzzy(random.Random(20103))
     gen_durations(random.Random(20104))
+    gen_top_fuzzy_commit(random.Random(20105))
     return 0
 
 

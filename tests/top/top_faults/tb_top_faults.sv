@@ -1,8 +1,8 @@
-// Top-level test of the sensor fault path: every fault cause injected on each
-// input over AXI4-Stream; cause bits, IRQ, W1C, SAFE_FEED in use (including a
-// recovery that completes during an inference), recovery, other channels and
-// a sample-domain reset checked against a model of the specification written
-// here. Measures the fault latency in samples (target: the specification's 8).
+// Top-level test of the sensor fault path against a model of the sensing
+// chapter written here: every cause on each input, cause bits, IRQ, W1C,
+// SAFE_FEED in use through recoveries (also during an inference), other
+// channels, a sample-domain reset. Latency: RAIL, LOOP, SPIKE in samples
+// (target 8), STALE in core cycles against STALE_LIMIT and its changes.
 `timescale 1ps / 1ps
 
 module tb_top_faults;
@@ -18,17 +18,32 @@ module tb_top_faults;
   localparam int STALE_TEST = 5 * STALE_PERIOD;  // core cycles
   localparam int STALE_RST = 4000;  // core cycles, sample-domain reset phase
   localparam int STALE_MARGIN = 100;  // core cycles: stream, C1 and pipeline
+  localparam int STALE_LOWER = 3 * STALE_PERIOD;  // nonzero limit lowered to this
+  localparam int STALE_RAISE = 8 * STALE_PERIOD;  // nonzero limit raised to this
   localparam int LAT_TARGET = 8;
   localparam int LAT_NONE = 99;
   localparam int MODE_SETTLED = 0;
   localparam int MODE_PAIRED = 1;
   localparam int MODE_SOLO = 2;
-  localparam int MODE_PACED = 3;
   localparam int MAX_SEQ = 128;
+`ifdef VERILATOR
+  localparam int N_RANDOM_DEFAULT = 400;
+`else
+  localparam int N_RANDOM_DEFAULT = 120;  // Icarus is slower
+`endif
   // Beat accepted on the stream to o_safe_active: C1 crossing (the clocks
   // chapter gives no figure: two sample cycles and the synchronizer, with
   // margin), the sensing pipeline bound of 8 core cycles, the register stage.
   localparam int PIPE_CYCLES = 32;
+  // STALE comes STALE_LIMIT core cycles after the last sample reaches the
+  // checks, or after the write that enables the check (the sensing chapter);
+  // a new limit applies one core cycle after the write. Measured from the
+  // last beat accepted on the stream, or from the write's response, to the
+  // o_irq rise, the delay adds at most the path of a beat to a registered
+  // top-level output (C1 crossing, the sensing pipeline's 8 core cycles, the
+  // register stage: PIPE_CYCLES) or the limit's path from the register to
+  // the checks plus that one cycle (shorter). Hence the bound PIPE_CYCLES.
+  localparam int STALE_BOUND = PIPE_CYCLES;
   localparam int WIN_CYCLES = PIPE_CYCLES + 2 * INFER_CYCLES_MAX;
   localparam int RACE_FAULT_SAMPLES = (INFER_CYCLES_MAX + PIPE_CYCLES) / 8 + 16;
 
@@ -36,14 +51,43 @@ module tb_top_faults;
   // Soft checks: a mismatch is reported and counted, the run goes on so that
   // every figure is printed; any failure ends the run without PASS.
   // ---------------------------------------------------------------------------
+  // Counts: n_checks are checks of the design (a DUT output against the
+  // model or a value the test wrote); n_cons_checks, a subset of them, compare
+  // one DUT output with another; n_model_checks test the testbench's own
+  // model and n_cover_checks the coverage of the run, neither is a design check.
   int n_fail = 0;
+  int n_cons_checks = 0;
+  int n_model_checks = 0;
+  int n_cover_checks = 0;
 
-  task automatic soft_check(input bit cond, input string msg);
-    n_checks++;
+  task automatic report_fail(input bit cond, input string msg);
     if (!cond) begin
       n_fail++;
       if (n_fail <= 40) $display("FAIL %s @%0t ps (seed %0d)", msg, $time, seed);
     end
+  endtask
+
+  task automatic soft_check(input bit cond, input string msg);
+    n_checks++;
+    report_fail(cond, msg);
+  endtask
+
+  // Consistency: one DUT output against another.
+  task automatic soft_check_cons(input bit cond, input string msg);
+    n_checks++;
+    n_cons_checks++;
+    report_fail(cond, {"consistency: ", msg});
+  endtask
+
+  // Self-check of the testbench's model.
+  task automatic soft_check_model(input bit cond, input string msg);
+    n_model_checks++;
+    report_fail(cond, {"model: ", msg});
+  endtask
+
+  task automatic soft_check_cover(input bit cond, input string msg);
+    n_cover_checks++;
+    report_fail(cond, {"cover: ", msg});
   endtask
 
   int unsigned tb_rng = 32'h1357_9BDF;
@@ -168,7 +212,9 @@ module tb_top_faults;
     m_fault_time = $time;
     m_cause[inp] = m_cause[inp] | causes;
     m_irq_st[IRQ_T_FAULT+inp] = 1'b1;
-    for (int c = 0; c < 4; c++) if (causes[c]) cov_cause[inp*4+c]++;
+    for (int c = 0; c < 4; c++) begin
+      if (causes[c]) cov_cause[inp*4+c]++;
+    end
   endfunction
 
   function automatic logic [3:0] model_sample(input int inp, input int code);
@@ -331,9 +377,9 @@ module tb_top_faults;
                irq_w[3:1],
                m_irq_st[3:1]
                ));
-    soft_check(irq === |(irq_w[7:0] & irq_en), $sformatf(
-               "%s: o_irq %b with IRQ_STATUS 0x%02h IRQ_ENABLE 0x%02h", tag, irq, irq_w[7:0], irq_en
-               ));
+    soft_check_cons(
+        irq === |(irq_w[7:0] & irq_en), $sformatf(
+        "%s: o_irq %b with IRQ_STATUS 0x%02h IRQ_ENABLE 0x%02h", tag, irq, irq_w[7:0], irq_en));
     rd(REG_FP_IN_USE, fp);
     out_safe = safe_active_out;
     rd(REG_FZ_RESULT, res);
@@ -349,7 +395,7 @@ module tb_top_faults;
     if (either) begin
       // Recovery window: either value, consistent with each other.
       n_either++;
-      soft_check(
+      soft_check_cons(
           fp[16] === out_safe, $sformatf(
           "%s: recovery window: FP_IN_USE.safe_active %b, o_safe_active %b", tag, fp[16], out_safe
           ));
@@ -373,12 +419,12 @@ module tb_top_faults;
                  "%s: SAFE_FEED in use but FP_IN_USE 0x%04h, SAFE_FEED %0d", tag, fp[15:0], safe_val
                  ));
     else
-      soft_check(res[17:16] === 2'b11 && fp[15:0] === res[15:0], $sformatf(
-                 "%s: FZ_RESULT in use: FP_IN_USE 0x%05h, FZ_RESULT 0x%05h (expected valid, fired, equal)",
-                 tag,
-                 fp,
-                 res
-                 ));
+      soft_check_cons(res[17:16] === 2'b11 && fp[15:0] === res[15:0], $sformatf(
+                      "%s: FZ_RESULT in use: FP_IN_USE 0x%05h, FZ_RESULT 0x%05h (expected valid, fired, equal)",
+                      tag,
+                      fp,
+                      res
+                      ));
     rd(REG_OTHER_CNT, oc);
     soft_check(oc === 32'(m_other), $sformatf("%s: OTHER_CNT %0d, model %0d", tag, oc, m_other));
   endtask
@@ -461,7 +507,7 @@ module tb_top_faults;
   // ---------------------------------------------------------------------------
   // Latency table: [mode][input][cause], LAT_NONE = not flagged, -1 = not run.
   // ---------------------------------------------------------------------------
-  int lat_tab[4][2][4];
+  int lat_tab[3][2][4];
   int n_lat_runs = 0;
   int n_resync = 0;  // model resynchronized after a reported mismatch
 
@@ -501,7 +547,9 @@ module tb_top_faults;
       send_settled(seq_chan[k], seq_data[k], tag);
       if (k >= seq_onset && lat == LAT_NONE && cause >= 0 && last_cause_w[8*inp+cause]) begin
         lat = 0;
-        for (int j = seq_onset; j <= k; j++) if (seq_target[j]) lat++;
+        for (int j = seq_onset; j <= k; j++) begin
+          if (seq_target[j]) lat++;
+        end
       end
     end
     if (cause >= 0) begin
@@ -516,10 +564,12 @@ module tb_top_faults;
   function automatic void build_fault(input int inp, input int cause, input int variant,
                                       input bit paired, input int n_pre, input int n_post,
                                       input bit exact);
-    int b, spike_amp;
-    b = base_code(inp);
+    int base, spike_amp;
+    base  = base_code(inp);
     seq_n = 0;
-    for (int k = 0; k < n_pre; k++) seq_add_target(inp, 16'(exact ? b : clean_code(inp)), paired);
+    for (int k = 0; k < n_pre; k++) begin
+      seq_add_target(inp, 16'(exact ? base : clean_code(inp)), paired);
+    end
     seq_onset = seq_n;
     case (cause)
       CAUSE_RAIL: begin
@@ -527,7 +577,7 @@ module tb_top_faults;
           case (variant)
             0: seq_add_target(inp, 16'(m_rail_lo[inp] - int'(trnd(2)) * k), paired);
             1: seq_add_target(inp, 16'(m_rail_hi[inp] + int'(trnd(2)) * k), paired);
-            default: seq_add_target(inp, 16'h1000 << trnd(4) | 16'(b), paired);
+            default: seq_add_target(inp, 16'h1000 << trnd(4) | 16'(base), paired);
           endcase
         end
       end
@@ -538,11 +588,13 @@ module tb_top_faults;
         // With noisy neighbours the step must clear the threshold by the
         // noise on both sides.
         spike_amp = m_spike_th[inp] + 1 + (exact ? 0 : 2 * NOISE + int'(trnd(100)));
-        if (variant == 0) seq_add_target(inp, 16'(b + spike_amp), paired);
-        else seq_add_target(inp, 16'(b - spike_amp), paired);
+        if (variant == 0) seq_add_target(inp, 16'(base + spike_amp), paired);
+        else seq_add_target(inp, 16'(base - spike_amp), paired);
       end
     endcase
-    for (int k = 0; k < n_post; k++) seq_add_target(inp, 16'(exact ? b : clean_code(inp)), paired);
+    for (int k = 0; k < n_post; k++) begin
+      seq_add_target(inp, 16'(exact ? base : clean_code(inp)), paired);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -573,7 +625,7 @@ module tb_top_faults;
     if (mon_rose) lat = int'(mon_cnt_watch - onset_cnt);
     else lat = LAT_NONE;
     soft_check(mon_rose, {tag, ": o_irq never rose"});
-    soft_check(m_last_causes[inp] == 4'b0 && !m_faulted[inp], {tag, ": model not recovered"});
+    soft_check_model(m_last_causes[inp] == 4'b0 && !m_faulted[inp], {tag, ": not recovered"});
     check_state({tag, ": after"});
     lat_record(solo ? MODE_SOLO : MODE_PAIRED, inp, cause, lat);
   endtask
@@ -591,10 +643,59 @@ module tb_top_faults;
     end
   endtask
 
+  // STALE figures: worst latency of the basic case (limit STALE_TEST, from
+  // the last accepted beat), worst excess over the nominal instant of every
+  // STALE case.
+  int stale_lat_max = -1;
+  int stale_excess_max = -1;
+  int n_stale_cases = 0;
+
+  // One STALE case: o_irq (the input's fault bit alone enabled, the bit clear)
+  // must rise no earlier than t_early and no later than t_nominal plus
+  // STALE_BOUND (ps). t_nominal is the instant the specification gives,
+  // counted from the latest possible start (a sample's acceptance, or a
+  // write's response); the excess over it is the STALE figure. The model
+  // takes the design's STALE when it was flagged.
+  task automatic stale_expect(input int inp, input string tag, input longint unsigned t_early,
+                              input longint unsigned t_nominal, input int limit);
+    int excess;
+    excess = mon_rose ? int'((longint'(mon_time) - longint'(t_nominal)) / CORE_PS) : 1 << 30;
+    soft_check(
+        mon_rose && mon_time >= t_early && mon_time <= t_nominal + longint'(STALE_BOUND) * CORE_PS,
+        $sformatf(
+        "%s: STALE %0d cycles after the nominal instant, expected %0d..%0d (limit %0d)",
+        tag,
+        excess,
+        int'((longint'(t_early) - longint'(t_nominal)) / CORE_PS),
+        STALE_BOUND,
+        limit
+        ));
+    $display("%s: STALE_LIMIT %0d: flagged %0d cycles after the nominal instant", tag, limit,
+             excess);
+    n_stale_cases++;
+    if (excess > stale_excess_max) stale_excess_max = excess;
+    if (mon_rose) model_stale(inp);
+    check_state({tag, ": flagged"});
+  endtask
+
+  // RECOVER + 1 clean samples of both inputs, each checked.
+  task automatic stale_recover(input int inp, input string tag);
+    for (int k = 0; k < m_recover[inp] + 1; k++) begin
+      send_settled(m_chan[inp], 16'(clean_code(inp)), {tag, ": recovery"});
+      send_settled(m_chan[1-inp], 16'(clean_code(1 - inp)), {tag, ": recovery, other input"});
+    end
+    soft_check_model(!m_faulted[inp], {tag, ": did not recover"});
+  endtask
+
+  // Paced periods of the other input until $time reaches t_end.
+  task automatic paced_until(input int other, input longint unsigned t_end);
+    while ($time < t_end) paced(other == 0, other == 1, 1);
+  endtask
+
   // Stale on one input while the other keeps streaming.
   task automatic run_stale(input int inp);
     int other, lat_cycles, lat_samples;
-    longint unsigned t_last, cnt0;
+    longint unsigned t_last, cnt0, t_issue, t_wr;
     string tag;
     other = 1 - inp;
     tag = $sformatf("stale %s", inp_name(inp));
@@ -622,17 +723,22 @@ module tb_top_faults;
       lat_samples = LAT_NONE;
     end
     $display(
-        "%s: STALE_LIMIT %0d cycles (%0d sample periods): flagged %0d cycles after the last sample, %0d samples",
+        "%s: STALE_LIMIT %0d cycles (%0d sample periods): flagged %0d cycles after the last sample (%0d samples of the other input)",
         tag, STALE_TEST, STALE_TEST / STALE_PERIOD, lat_cycles, lat_samples);
-    soft_check(mon_rose && lat_cycles >= STALE_TEST && lat_cycles <= STALE_TEST + STALE_MARGIN,
+    // Not before the limit, not later than the limit plus STALE_BOUND.
+    soft_check(mon_rose && lat_cycles >= STALE_TEST && lat_cycles <= STALE_TEST + STALE_BOUND,
                $sformatf(
                "%s: flagged %0d cycles after the last sample, limit %0d (+%0d)",
                tag,
                lat_cycles,
                STALE_TEST,
-               STALE_MARGIN
+               STALE_BOUND
                ));
-    lat_record(MODE_PACED, inp, CAUSE_STALE, lat_samples);
+    if (lat_cycles > stale_lat_max) stale_lat_max = lat_cycles;
+    if (!mon_rose) stale_lat_max = 1 << 30;
+    if (!mon_rose) stale_excess_max = 1 << 30;
+    else if (lat_cycles - STALE_TEST > stale_excess_max) stale_excess_max = lat_cycles - STALE_TEST;
+    n_stale_cases++;
     model_stale(inp);
     check_state({tag, ": flagged"});
     // Flagged once: cleared, two more limits of silence, no new cause or IRQ.
@@ -646,7 +752,7 @@ module tb_top_faults;
       send_settled(m_chan[inp], 16'(clean_code(inp)), {tag, ": recovery"});
       send_settled(m_chan[other], 16'(clean_code(other)), {tag, ": recovery, other input"});
     end
-    soft_check(!m_faulted[inp], {tag, ": model did not recover"});
+    soft_check_model(!m_faulted[inp], {tag, ": did not recover"});
     // STALE_LIMIT = 0 disables the check: three limits of silence, no cause.
     set_stale(inp, 0);
     paced(other == 0, other == 1, 3 * STALE_TEST / STALE_PERIOD);
@@ -664,19 +770,77 @@ module tb_top_faults;
       // after this one are not failures of the same cause.
       n_resync++;
       model_stale(inp);
-      for (int k = 0; k < m_recover[inp] + 1; k++) begin
-        send_settled(m_chan[inp], 16'(clean_code(inp)), {tag, ": recovery after resync"});
-        send_settled(m_chan[other], 16'(clean_code(other)), {tag, ": recovery after resync"});
-      end
+      stale_recover(inp, {tag, ": after resync"});
     end
+
+    // Enabling after a silence longer than the new limit: the write counts
+    // as a sample, so STALE comes STALE_TEST cycles after the write, not at
+    // once (the silence already exceeds the limit when counted from the last
+    // sample). Bounds: not before the write was issued plus the limit, not
+    // after its response plus the limit plus STALE_BOUND.
+    set_stale(inp, 0);
+    paced(other == 0, other == 1, 3 * STALE_TEST / STALE_PERIOD);
+    clear_all();
+    check_state({tag, ": STALE_LIMIT 0, silent for three limits"});
+    arm_monitor(m_chan[other], m_chan[inp]);
+    t_last  = last_acc_time[inp];
+    t_issue = $time;
+    set_stale(inp, STALE_TEST);
+    t_wr = $time;
+    paced_until(other, t_wr + longint'(STALE_TEST + STALE_BOUND + STALE_PERIOD) * CORE_PS);
+    mon_armed = 0;
+    $display("%s: enabled %0d cycles after the last sample", tag,
+             int'((t_issue - t_last) / CORE_PS));
+    stale_expect(inp, {tag, ": enabled after a silence longer than the limit"},
+                 t_issue + longint'(STALE_TEST) * CORE_PS, t_wr + longint'(STALE_TEST) * CORE_PS,
+                 STALE_TEST);
+    stale_recover(inp, {tag, ": enabled after a silence"});
+
+    // Nonzero to a larger nonzero limit half-way through a silence: the count
+    // goes on from the last sample, so STALE comes STALE_RAISE cycles after
+    // that sample (not after the old limit, not STALE_RAISE after the write).
+    clear_all();
+    paced(inp == 0, inp == 1, 1);
+    t_last = last_acc_time[inp];
+    arm_monitor(m_chan[other], m_chan[inp]);
+    paced_until(other, t_last + longint'(STALE_TEST / 2) * CORE_PS);
+    set_stale(inp, STALE_RAISE);
+    paced_until(other, t_last + longint'(STALE_RAISE + STALE_BOUND + STALE_PERIOD) * CORE_PS);
+    mon_armed = 0;
+    stale_expect(inp, {tag, ": limit raised during a silence"},
+                 t_last + longint'(STALE_RAISE) * CORE_PS, t_last + longint'(STALE_RAISE) * CORE_PS,
+                 STALE_RAISE);
+    stale_recover(inp, {tag, ": limit raised"});
+
+    // Nonzero to a smaller nonzero limit once the silence exceeds the new
+    // limit but not the old one: the count goes on from the last sample, so
+    // STALE comes as soon as the new limit applies (one cycle after the
+    // write), not before the write and not STALE_LOWER after it.
+    clear_all();
+    paced(inp == 0, inp == 1, 1);
+    t_last = last_acc_time[inp];
+    arm_monitor(m_chan[other], m_chan[inp]);
+    paced_until(other, t_last + longint'((STALE_LOWER + STALE_RAISE) / 2) * CORE_PS);
+    t_issue = $time;
+    set_stale(inp, STALE_LOWER);
+    t_wr = $time;
+    paced_until(other, t_wr + longint'(STALE_BOUND + STALE_PERIOD) * CORE_PS);
+    mon_armed = 0;
+    $display("%s: limit lowered %0d cycles after the last sample", tag,
+             int'((t_issue - t_last) / CORE_PS));
+    stale_expect(inp, {tag, ": limit lowered below the silence"}, t_issue, t_wr, STALE_LOWER);
+    stale_recover(inp, {tag, ": limit lowered"});
+    set_stale(inp, STALE_DEFAULT);
     stale_possible = 0;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Recovery during an inference. Observation points are feed_fuzzy's unit
-  // ports of the fuzzy chapter (the healthy bits it receives, o_busy,
-  // o_infer_done); they place the recovery relative to the run in progress
-  // and never give an expected value.
+  // Recovery and the inference that may use it. Observation points are
+  // feed_fuzzy's unit ports of the fuzzy chapter (the healthy bits it
+  // receives, o_busy, o_infer_done). They are timing markers only: they place
+  // the recovery and the engine's runs in time and never give an expected
+  // value. The engine returns to idle after every run, so each run starts on
+  // a rise of o_busy and samples the healthy bits of the cycle before.
   // ---------------------------------------------------------------------------
   logic [2*17-1:0] pr_sense;  // {oxygen value, healthy, temperature value, healthy}
   logic pr_busy;
@@ -686,49 +850,74 @@ module tb_top_faults;
   assign pr_done  = u_dut.u_fuzzy.o_infer_done;
 
   localparam int RACE_IDLE = 0;  // waiting for both healthy bits at the engine
-  localparam int RACE_RUN = 1;  // run in progress started on a faulted input
-  localparam int RACE_HOLD = 2;  // the cycle its result is registered
-  localparam int RACE_CLEAR = 3;  // waiting for o_safe_active to fall
+  localparam int RACE_WAIT = 1;  // waiting for a run started with both healthy
+  localparam int RACE_RUN = 2;  // that run in progress
+  localparam int RACE_CLEAR = 3;  // its result out: waiting for o_safe_active to fall
   localparam int RACE_END = 4;
+  // o_infer_done to o_safe_active: the result register and feed_regs'
+  // registered SAFE_ACTIVE, with margin.
+  localparam int RACE_REG_CYCLES = 4;
 
   bit race_armed = 0;
   int race_phase = RACE_IDLE;
   bit race_busy = 0;  // the engine was running when the recovery arrived
   bit race_hold_ok = 1;
-  logic race_h_q = 1'b0;
+  logic race_h_q = 1'b0;  // both healthy at the engine, previous edge
+  logic race_busy_q = 1'b0;  // o_busy, previous edge
+  bit race_first_done = 0;  // first o_infer_done after the recovery seen
   longint unsigned race_arr_time = 0;
-  longint unsigned race_done_time = 0;
+  longint unsigned race_done_time = 0;  // first o_infer_done after the recovery
+  longint unsigned race_start_time = 0;  // start of the first run with both healthy
+  longint unsigned race_qual_time = 0;  // its o_infer_done
   longint unsigned race_clear_time = 0;
   int n_race = 0;
   int n_race_hit = 0;  // recoveries that completed during an inference
+  int n_race_idle = 0;  // recoveries that found the engine idle
   int n_race_read = 0;  // register reads of SAFE_FEED right after recovery
   int race_arr_min = 1 << 30;  // core cycles, recovering beat to o_safe_active low
   int race_arr_max = 0;
 
+  // From the recovery at the engine up to and including the cycle of the
+  // o_infer_done of the first run that started after it (both healthy bits
+  // sampled at its start), SAFE_FEED must be in use: every earlier result
+  // came from a run started on a faulted input. This holds whether the
+  // engine was busy (the run in progress, then the pending start) or idle
+  // (the recovering sample's update starts the run) at the recovery.
   always @(posedge clk) begin
-    bit healthy_both;
+    bit healthy_both, started;
     healthy_both = pr_sense[0] === 1'b1 && pr_sense[17] === 1'b1;
+    started = pr_busy === 1'b1 && race_busy_q !== 1'b1;
     if (race_armed) begin
+      if (race_phase == RACE_WAIT || race_phase == RACE_RUN) begin
+        if (safe_active_out !== 1'b1) begin
+          if (race_hold_ok) race_clear_time = $time;
+          race_hold_ok = 0;
+        end
+        if (pr_done === 1'b1 && !race_first_done) begin
+          race_first_done = 1;
+          race_done_time  = $time;
+        end
+      end
       case (race_phase)
         RACE_IDLE: begin
           if (healthy_both && race_h_q !== 1'b1) begin
             race_arr_time = $time;
             race_busy = pr_busy === 1'b1;
-            race_phase = race_busy ? RACE_RUN : RACE_CLEAR;
+            race_first_done = 0;
+            race_phase = RACE_WAIT;
           end
         end
-        RACE_RUN, RACE_HOLD: begin
-          // The run in progress started on the faulted value: its result
-          // must not be used, so SAFE_FEED stays in use through the cycle
-          // after its o_infer_done.
-          if (safe_active_out !== 1'b1) begin
-            if (race_hold_ok) race_clear_time = $time;
-            race_hold_ok = 0;
+        RACE_WAIT: begin
+          // A run that started at the previous edge sampled race_h_q.
+          if (started && race_h_q === 1'b1) begin
+            race_start_time = $time;
+            race_phase = RACE_RUN;
           end
-          if (race_phase == RACE_HOLD) race_phase = RACE_CLEAR;
-          else if (pr_done === 1'b1) begin
-            race_done_time = $time;
-            race_phase = RACE_HOLD;
+        end
+        RACE_RUN: begin
+          if (pr_done === 1'b1) begin
+            race_qual_time = $time;
+            race_phase = RACE_CLEAR;
           end
         end
         RACE_CLEAR: begin
@@ -742,20 +931,26 @@ module tb_top_faults;
       endcase
     end
     race_h_q <= healthy_both;
+    race_busy_q <= pr_busy;
   end
 
   // A fault of RACE_FAULT_SAMPLES samples of one input (longer than an
   // inference, so every run in progress at the recovery started on the
   // faulted value), then RECOVER clean samples at the full stream rate,
-  // paired with the other input. The stream then stops or keeps going.
-  task automatic run_race(input int inp, input int recover, input bit keep_streaming);
-    int other, c_beat, c_arr, c_done, c_first;
+  // paired with the other input. With idle_at_recovery the last recovering
+  // sample waits until the engine has finished every run, so that its update
+  // finds the engine idle. The stream then stops or keeps going.
+  task automatic run_race(input int inp, input int recover, input bit keep_streaming,
+                          input bit idle_at_recovery);
+    int other, c_beat, c_arr, c_done, c_first, c_start, c_qual;
     logic [31:0] fp;
     bit before_done;
     string tag;
     other = 1 - inp;
-    tag = $sformatf("race %s RECOVER %0d, stream %s", inp_name(inp), recover,
-                    keep_streaming ? "on" : "stops");
+    tag   = $sformatf("race %s RECOVER %0d", inp_name(inp), recover);
+    if (keep_streaming) tag = {tag, ", stream on"};
+    else tag = {tag, ", stream stops"};
+    if (idle_at_recovery) tag = {tag, ", engine left idle"};
     set_recover(0, recover);
     set_recover(1, recover);
     clear_all();
@@ -777,25 +972,26 @@ module tb_top_faults;
     race_busy = 0;
     race_armed = 1;
     for (int k = 0; k < recover; k++) begin
+      if (idle_at_recovery && k == recover - 1) wait_core(PIPE_CYCLES + INFER_CYCLES_MAX);
       send_beat(m_chan[inp], 16'(clean_code(inp)));
       if (k < recover - 1) send_beat(m_chan[other], 16'(clean_code(other)));
     end
-    soft_check(!m_faulted[0] && !m_faulted[1] && m_win, {tag, ": model did not recover"});
+    soft_check_model(!m_faulted[0] && !m_faulted[1] && m_win, {tag, ": did not recover"});
     if (keep_streaming) begin
       for (int k = 0; k < (WIN_CYCLES + 200) / 8; k++) begin
         send_beat(m_chan[other], 16'(clean_code(other)));
         send_beat(m_chan[inp], 16'(clean_code(inp)));
       end
     end else begin
-      // Right after the recovery: SAFE_FEED still in use while the run
-      // that started on the faulted value has not completed.
+      // Right after the recovery: SAFE_FEED still in use while no run that
+      // started after the recovery has completed (busy or idle engine).
       wait_core(PIPE_CYCLES);
       rd(REG_FP_IN_USE, fp);
-      before_done = race_busy && (race_phase == RACE_RUN || race_phase == RACE_IDLE);
+      before_done = race_phase == RACE_IDLE || race_phase == RACE_WAIT || race_phase == RACE_RUN;
       if (before_done) begin
         n_race_read++;
         soft_check(fp[16] === 1'b1 && fp[15:0] === 16'(safe_val), $sformatf(
-                   "%s: FP_IN_USE 0x%05h right after the recovery, before the run in progress completed (SAFE_FEED %0d expected)",
+                   "%s: FP_IN_USE 0x%05h right after the recovery, before the first run started after it completed (SAFE_FEED %0d expected)",
                    tag,
                    fp,
                    safe_val
@@ -806,29 +1002,36 @@ module tb_top_faults;
     race_armed = 0;
     n_race++;
     if (race_busy) n_race_hit++;
+    else if (race_phase != RACE_IDLE) n_race_idle++;
     soft_check(race_phase != RACE_IDLE, {tag, ": both healthy bits never reached the engine"});
+    if (idle_at_recovery)
+      soft_check_model(!race_busy, {tag, ": engine busy at the recovery, idle case not reached"});
     c_beat  = int'((race_clear_time - m_win_start) / CORE_PS);
     c_arr   = int'((race_clear_time - race_arr_time) / CORE_PS);
     c_done  = race_busy ? int'((race_done_time - race_arr_time) / CORE_PS) : -1;
     c_first = race_busy ? int'((race_clear_time - race_done_time) / CORE_PS) : -1;
+    c_start = (race_phase >= RACE_RUN) ? int'((race_start_time - race_arr_time) / CORE_PS) : -1;
+    c_qual  = (race_phase >= RACE_CLEAR) ? int'((race_qual_time - race_arr_time) / CORE_PS) : -1;
     if (race_phase == RACE_END) begin
       if (c_beat < race_arr_min) race_arr_min = c_beat;
       if (c_beat > race_arr_max) race_arr_max = c_beat;
     end
     $display(
-        "%s: engine %s at the recovery; SAFE_ACTIVE cleared %0d cycles after the recovering beat (%0d after both healthy at the engine); run in progress done %0d cycles after the recovery, clear %0d cycles after that",
-        tag, race_busy ? "busy" : "idle", c_beat, c_arr, c_done, c_first);
+        "%s: engine %s at the recovery; SAFE_ACTIVE cleared %0d cycles after the recovering beat (%0d after both healthy at the engine); run in progress done %0d cycles after the recovery, clear %0d cycles after that; first run with both healthy started %0d, done %0d cycles after the recovery",
+        tag, race_busy ? "busy" : "idle", c_beat, c_arr, c_done, c_first, c_start, c_qual);
     soft_check(
         race_phase == RACE_END, $sformatf(
         "%s: SAFE_ACTIVE still set %0d cycles after the recovering beat", tag, WIN_CYCLES + 100));
     soft_check(race_hold_ok, $sformatf(
-               "%s: SAFE_FEED went out of use %0d cycles after the recovery reached the engine, before the run in progress (started on the faulted value) completed (%0d cycles)",
+               "%s: SAFE_FEED went out of use %0d cycles after the recovery reached the engine (engine %s), before the first run started after it completed (started %0d, done %0d cycles after the recovery)",
                tag,
                c_arr,
-               c_done
+               race_busy ? "busy" : "idle",
+               c_start,
+               c_qual
                ));
     if (race_phase == RACE_END) begin
-      if (race_busy)
+      if (race_busy) begin
         soft_check(race_clear_time <= race_done_time + longint'(INFER_CYCLES_MAX + 4) * CORE_PS,
                    $sformatf(
                    "%s: SAFE_ACTIVE cleared %0d cycles after the run in progress, above one inference (%0d)",
@@ -836,7 +1039,7 @@ module tb_top_faults;
                    c_first,
                    INFER_CYCLES_MAX
                    ));
-      else
+      end else begin
         soft_check(race_clear_time <= race_arr_time + longint'(INFER_CYCLES_MAX + 4) * CORE_PS,
                    $sformatf(
                    "%s: SAFE_ACTIVE cleared %0d cycles after the recovery, above one inference (%0d)",
@@ -844,6 +1047,14 @@ module tb_top_faults;
                    c_arr,
                    INFER_CYCLES_MAX
                    ));
+      end
+      // The result of that run is in use from the register stage after it.
+      soft_check(race_clear_time <= race_qual_time + longint'(RACE_REG_CYCLES) * CORE_PS, $sformatf(
+                 "%s: SAFE_ACTIVE cleared %0d cycles after the first run with both inputs healthy completed, above %0d",
+                 tag,
+                 c_arr - c_qual,
+                 RACE_REG_CYCLES
+                 ));
     end
     check_state({tag, ": after the window, FZ_RESULT in use"});
   endtask
@@ -929,7 +1140,7 @@ module tb_top_faults;
       send_settled(m_chan[0], t_code, {tag, ": recovery"});
       send_settled(m_chan[1], o_code, {tag, ": recovery"});
     end
-    soft_check(!m_faulted[0] && !m_faulted[1], {tag, ": model did not recover"});
+    soft_check_model(!m_faulted[0] && !m_faulted[1], {tag, ": did not recover"});
     set_stale(0, STALE_DEFAULT);
     set_stale(1, STALE_DEFAULT);
     stale_possible = 0;
@@ -977,21 +1188,18 @@ module tb_top_faults;
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
-    int lat, lat_max, r_cfg, n_random, var_cnt, sign, mid_off, later_off;
+    int lat, lat_max, worst, r_cfg, n_random, var_cnt, sign, mid_off, later_off;
     logic [31:0] data;
     string tag;
     u_clk.watchdog_limit = 4_000_000;
     tb_rng = 32'h1357_9BDF ^ (seed * 32'h0002_0005 + 32'h19);
     if (tb_rng == 0) tb_rng = 1;
-    for (int m = 0; m < 4; m++)
-    for (int i = 0; i < 2; i++) for (int c = 0; c < 4; c++) lat_tab[m][i][c] = -1;
-`ifdef VERILATOR
-    n_random = 400;
-`else
-    n_random = 120;
-`endif
-    if ($value$plusargs("random=%d", n_random)) begin
+    for (int m = 0; m < 3; m++) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int c = 0; c < 4; c++) lat_tab[m][i][c] = -1;
+      end
     end
+    if (!$value$plusargs("random=%d", n_random)) n_random = N_RANDOM_DEFAULT;
     model_reset();
     safe_val = SAFE_FEED_DEFAULT;
     power_on_reset();
@@ -1009,7 +1217,7 @@ module tb_top_faults;
       send_settled(m_chan[0], 16'(clean_code(0)), $sformatf("power-on sample %0d", k));
       send_settled(m_chan[1], 16'(clean_code(1)), $sformatf("power-on sample %0d", k));
     end
-    soft_check(!m_faulted[0] && !m_faulted[1], "model: inputs not healthy after 16 samples");
+    soft_check_model(!m_faulted[0] && !m_faulted[1], "inputs not healthy after 16 samples");
 
     // RECOVER and SPIKE_TH for the rest of the run.
     r_cfg = 3 + seed % 4;
@@ -1073,9 +1281,12 @@ module tb_top_faults;
       set_irq_en(8'h0E);
       if (inp == 0) begin
         build_fault(0, CAUSE_LOOP, 0, 1'b1, 2, 2, 1'b0);
-        for (int k = seq_onset; k < seq_onset + 6; k++) if (seq_target[k]) seq_data[k] = 16'(619);
+        for (int k = seq_onset; k < seq_onset + 6; k++) begin
+          if (seq_target[k]) seq_data[k] = 16'(619);
+        end
         run_settled(0, -1, "settled temp loop disabled (LOOP_MIN 0)", lat);
-        soft_check(m_cause[0] == 4'b0 && !m_faulted[0], "temp: code 619 faulted with LOOP_MIN 0");
+        soft_check_model(m_cause[0] == 4'b0 && !m_faulted[0],
+                         "temp: code 619 faulted with LOOP_MIN 0");
         set_loop(0, 620);
       end
       build_fault(inp, CAUSE_LOOP, 0, 1'b1, 2, m_recover[inp] + 1, 1'b0);
@@ -1117,7 +1328,7 @@ module tb_top_faults;
         end
         seq_add_target(inp, 16'(base_code(inp)), 1'b1);
         run_settled(inp, -1, {tag, ": difference SPIKE_TH"}, lat);
-        soft_check(m_cause[inp] == 4'b0, {tag, ": model flagged the threshold itself"});
+        soft_check_model(m_cause[inp] == 4'b0, {tag, ": flagged the threshold itself"});
         build_fault(inp, CAUSE_SPIKE, variant, 1'b1, 2, m_recover[inp] + 2, 1'b1);
         run_settled(inp, CAUSE_SPIKE, tag, lat);
       end
@@ -1139,8 +1350,8 @@ module tb_top_faults;
       send_settled(2 + (k % 6), data[15:0], "other channels");
       send_settled(m_chan[1], 16'(base_code(1)), "other channels: oxygen");
     end
-    soft_check(m_cause[0] == 4'b0 && m_cause[1] == 4'b0,
-               "model: other channel beats caused a fault");
+    soft_check_model(m_cause[0] == 4'b0 && m_cause[1] == 4'b0,
+                     "other channel beats caused a fault");
 
     // -------------------------------------------------------------------------
     // Streamed faults at full rate: paired (both inputs) and solo (the input
@@ -1159,13 +1370,17 @@ module tb_top_faults;
     u_axis.max_gap = 0;
 
     // -------------------------------------------------------------------------
-    // Recovery completing during an inference: RECOVER 1..3 at full rate.
+    // Recovery completing during an inference (RECOVER 1..3 at full rate),
+    // and with the engine left idle before the recovering sample.
     // -------------------------------------------------------------------------
     for (int inp = 0; inp < 2; inp++) begin
-      for (int rec = 1; rec <= 3; rec++) run_race(inp, rec, (rec + inp + seed) % 2 == 0);
+      for (int rec = 1; rec <= 3; rec++) begin
+        run_race(inp, rec, (rec + inp + seed) % 2 == 0, 1'b0);
+        run_race(inp, rec, (rec + inp + seed) % 2 == 1, 1'b1);
+      end
     end
-    run_race(int'(trnd(2)), 1 + int'(trnd(3)), 1'b1);
-    run_race(int'(trnd(2)), 1 + int'(trnd(3)), 1'b0);
+    run_race(int'(trnd(2)), 1 + int'(trnd(3)), 1'b1, 1'b0);
+    run_race(int'(trnd(2)), 1 + int'(trnd(3)), 1'b0, 1'b0);
     set_recover(0, r_cfg);
     set_recover(1, r_cfg);
     for (int k = 0; k < r_cfg + 1; k++) begin
@@ -1194,33 +1409,40 @@ module tb_top_faults;
       send_settled(m_chan[0], 16'(clean_code(0)), "RECOVER 0: one clean sample recovers");
       send_settled(m_chan[1], 16'(clean_code(1)), "RECOVER 0: oxygen");
     end
-    soft_check(!m_faulted[0], "model: RECOVER 0 did not recover after one clean sample");
+    soft_check_model(!m_faulted[0], "RECOVER 0 did not recover after one clean sample");
 
     // -------------------------------------------------------------------------
     // Report
     // -------------------------------------------------------------------------
+    // RAIL, LOOP, SPIKE in samples against the target of 8; STALE, which has
+    // no sample to count by, in core cycles against its limit.
     lat_max = 0;
-    for (int m = 0; m < 4; m++) begin
+    for (int m = 0; m < 3; m++) begin
       for (int i = 0; i < 2; i++) begin
-        for (int c = 0; c < 4; c++) begin
+        for (int c = 0; c < 3; c++) begin
           if (lat_tab[m][i][c] >= 0) begin
             $display(
                 "latency %s %s %s: %0d samples",
-                (m == MODE_SETTLED) ? "settled" : (m == MODE_PAIRED) ? "streamed-paired" : (m == MODE_SOLO) ? "streamed-solo" : "paced",
+                (m == MODE_SETTLED) ? "settled" : (m == MODE_PAIRED) ? "streamed-paired" : "streamed-solo",
                 inp_name(i), cause_name(c), lat_tab[m][i][c]);
             if (lat_tab[m][i][c] > lat_max) lat_max = lat_tab[m][i][c];
           end
         end
       end
     end
-    for (int c = 0; c < 4; c++) begin
-      int worst;
+    for (int c = 0; c < 3; c++) begin
       worst = -1;
-      for (int m = 0; m < 4; m++)
-      for (int i = 0; i < 2; i++) if (lat_tab[m][i][c] > worst) worst = lat_tab[m][i][c];
+      for (int m = 0; m < 3; m++) begin
+        for (int i = 0; i < 2; i++) begin
+          if (lat_tab[m][i][c] > worst) worst = lat_tab[m][i][c];
+        end
+      end
       $display("FIGURE fault_latency_%s_samples=%0d", cause_name(c), worst);
     end
     $display("FIGURE fault_latency_max_samples=%0d target=%0d", lat_max, LAT_TARGET);
+    $display("FIGURE stale_latency_cycles=%0d limit=%0d", stale_lat_max, STALE_TEST);
+    $display("FIGURE stale_latency_over_nominal_cycles=%0d bound=%0d (%0d STALE cases)",
+             stale_excess_max, STALE_BOUND, n_stale_cases);
     $display(
         "cover: every fault cause on each input: temp rail=%0d loop=%0d spike=%0d stale=%0d, oxygen rail=%0d loop=%0d spike=%0d stale=%0d",
         cov_cause[0], cov_cause[1], cov_cause[2], cov_cause[3], cov_cause[4], cov_cause[5],
@@ -1228,38 +1450,53 @@ module tb_top_faults;
     $display(
         "cover: recoveries=%0d other_channel_beats=%0d sample_domain_resets=%0d beats_dropped_in_reset=%0d",
         n_recoveries, m_other, n_smp_resets, n_dropped_in_reset);
-    for (int j = 0; j < 8; j++)
-    soft_check(cov_cause[j] > 0, $sformatf(
-               "cover: %s %s never flagged", inp_name(j / 4), cause_name(j % 4)));
-    soft_check(n_recoveries > 0 && m_other > 0 && n_smp_resets > 0, "cover: a count is zero");
+    for (int j = 0; j < 8; j++) begin
+      soft_check_cover(cov_cause[j] > 0, $sformatf(
+                       "%s %s never flagged", inp_name(j / 4), cause_name(j % 4)));
+    end
+    soft_check_cover(n_recoveries > 0 && m_other > 0 && n_smp_resets > 0, "a count is zero");
     $display(
         "FIGURE safe_clear_after_recovery_cycles min=%0d max=%0d (recovery windows %0d, cleared in %0d, window %0d cycles)",
         clr_min, clr_max, n_win, n_win_fell, WIN_CYCLES);
     $display(
-        "FIGURE race_safe_clear_after_recovery_cycles min=%0d max=%0d (race cases %0d, recovery during an inference %0d, reads right after recovery %0d)",
-        race_arr_min, race_arr_max, n_race, n_race_hit, n_race_read);
+        "FIGURE race_safe_clear_after_recovery_cycles min=%0d max=%0d (race cases %0d, recovery during an inference %0d, engine idle at the recovery %0d, reads right after recovery %0d)",
+        race_arr_min, race_arr_max, n_race, n_race_hit, n_race_idle, n_race_read);
     $display(
         "top_faults: o_safe_active monitored on %0d core cycles, %0d rises; %0d register checks inside a recovery window (%0d with SAFE_FEED still in use)",
         n_cyc_checks, n_safe_rises, n_either, n_either_safe);
-    soft_check(n_race_hit > 0 && n_race_read > 0 && n_win_fell > 0 && n_either_safe > 0, $sformatf(
-               "cover: race hits %0d, reads right after recovery %0d, windows cleared %0d, SAFE_FEED seen in a window %0d",
-               n_race_hit,
-               n_race_read,
-               n_win_fell,
-               n_either_safe
-               ));
+    soft_check_cover(
+        n_race_hit > 0 && n_race_idle > 0 && n_race_read > 0 && n_win_fell > 0 && n_either_safe > 0,
+        $sformatf(
+        "race hits %0d, engine idle %0d, reads right after recovery %0d, windows cleared %0d, SAFE_FEED seen in a window %0d",
+        n_race_hit,
+        n_race_idle,
+        n_race_read,
+        n_win_fell,
+        n_either_safe
+        ));
     soft_check(n_lat_runs > 0 && lat_max != LAT_NONE, "latency: not measured for every run");
     soft_check(lat_max <= LAT_TARGET, $sformatf(
-               "fault latency %0d samples above the target %0d", lat_max, LAT_TARGET));
+               "RAIL/LOOP/SPIKE latency %0d samples above the target %0d", lat_max, LAT_TARGET));
+    soft_check(n_stale_cases == 8 && stale_excess_max >= 0 && stale_excess_max <= STALE_BOUND,
+               $sformatf(
+               "STALE latency %0d cycles over the nominal instant, bound %0d (%0d of 8 cases run)",
+               stale_excess_max,
+               STALE_BOUND,
+               n_stale_cases
+               ));
     $display(
-        "top_faults: %0d samples modelled, %0d beats sent, %0d checks, %0d failed, model resynchronized %0d times",
-        n_model_samples, u_axis.n_sent, n_checks, n_fail, n_resync);
+        "top_faults: %0d samples modelled, %0d beats sent; %0d design checks (%0d of them consistency checks between DUT outputs), %0d model self-checks, %0d cover checks, %0d core cycles monitored; %0d failed, model resynchronized %0d times",
+        n_model_samples, u_axis.n_sent, n_checks, n_cons_checks, n_model_checks, n_cover_checks,
+        n_cyc_checks, n_fail, n_resync);
     if (n_fail != 0) begin
-      $display("FAIL top_faults (seed %0d): %0d of %0d checks failed", seed, n_fail, n_checks);
+      $display(
+          "FAIL top_faults (seed %0d): %0d failures in %0d design checks, %0d model self-checks, %0d cover checks and the cycle monitors",
+          seed, n_fail, n_checks, n_model_checks, n_cover_checks);
       $fatal(1, "test failed");
     end
-    $display("PASS top_faults (seed %0d, %0d checks, fault latency max %0d samples, target %0d)",
-             seed, n_checks, lat_max, LAT_TARGET);
+    $display(
+        "PASS top_faults (seed %0d, %0d design checks, %0d model self-checks, fault latency max %0d samples, target %0d, STALE %0d cycles, limit %0d)",
+        seed, n_checks, n_model_checks, lat_max, LAT_TARGET, stale_lat_max, STALE_TEST);
     $finish;
   end
 endmodule

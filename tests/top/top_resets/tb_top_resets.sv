@@ -1,8 +1,8 @@
 // Top-level test of resets in operation (clocks and errors chapters): core
-// reset during AXI4-Lite and stream traffic, sample-domain reset while
-// streaming and under backpressure, timebase reset in the middle of an active
-// entry, time commands around a timebase reset and against a busy crossing,
-// random overlapping resets of two and three domains with full recovery.
+// reset during bus and stream traffic and with a C3 command in flight, sample
+// reset while streaming and under backpressure, timebase reset mid-entry,
+// timebase clock stop, time commands around a timebase reset, overlapping
+// resets; AUTO outputs checked against time valid every cycle.
 `timescale 1ps / 1ps
 
 module tb_top_resets;
@@ -48,8 +48,9 @@ module tb_top_resets;
   int cov_rollover_active = 0;  // 23:59:59 -> 00:00:00 with a fuzzy entry latched
   int cov_busy_reject = 0;  // TIME_SET/PRESCALE refused while C3 busy
   int cov_cmd_after_tb_rst = 0;  // command pending across a timebase reset completed
-  int cov_overlap2 = 0;
-  int cov_overlap3 = 0;
+  int cov_overlap2 = 0;  // two reset windows overlapped in time
+  int cov_overlap3 = 0;  // three reset windows overlapped in time
+  int cov_tb_clk_stop = 0;  // timebase clock stopped with entries active, seen invalid
   int n_exact_stream = 0;  // beat-count checks with an exact expectation
   int n_bounded_stream = 0;  // beat-count checks with an in-flight bound
   int n_value_checks = 0;  // SENSE_VALUE checks against the counting pattern
@@ -57,6 +58,8 @@ module tb_top_resets;
   int n_recoveries = 0;
   longint max_tv_fall_ns = 0;  // timebase reset -> o_time_valid low
   longint max_stale_safe_ns = 0;  // sample reset -> o_safe_active high
+  int clk_stop_fall_cyc = -1;  // last timebase edge -> o_time_valid low, core cycles
+  int clk_stop_rise_ns = -1;  // timebase clock restart -> o_time_valid high
 
   // ---------------------------------------------------------------------------
   // Time-of-day checker: every TIME_NOW read has legal fields and moves
@@ -92,10 +95,10 @@ module tb_top_resets;
   endfunction
 
   task automatic tc_note_div(input int div);
-    longint s;
-    s = longint'(div) * tb_period_ps;
-    if (s < sec_min_ps) sec_min_ps = s;
-    sec_ps = s;
+    longint sec_len;
+    sec_len = longint'(div) * tb_period_ps;
+    if (sec_len < sec_min_ps) sec_min_ps = sec_len;
+    sec_ps = sec_len;
     tc_soft_until = longint'($time) + 1_000_000;
   endtask
 
@@ -161,9 +164,9 @@ module tb_top_resets;
     tc_check(raw, longint'(u_axil.last_r_time));
   endtask
 
-  task automatic time_burst(input int n);
+  task automatic time_burst(input int n_reads);
     logic [31:0] raw;
-    for (int i = 0; i < n; i++) rd_time(raw);
+    for (int i = 0; i < n_reads; i++) rd_time(raw);
   endtask
 
   task automatic set_div_chk(input int div);
@@ -179,16 +182,19 @@ module tb_top_resets;
     wr(REG_TIME_SET, {15'd0, sod2tod(sod)});
     tc_soft_until = longint'($time) + 1_000_000;
     wait_cmd_idle();
+    // Applied once CMD_BUSY clears; a snapshot loaded after it reaches the
+    // core within two C2 round trips, so the next read shows the set time.
+    wait_ns(400);
   endtask
 
   task automatic wait_valid_chk(input string what);
     logic [31:0] raw;
-    int n;
-    n = 0;
+    int n_reads;
+    n_reads = 0;
     do begin
       rd_time(raw);
-      n++;
-      if (n > 400) fail($sformatf("%s: time did not become valid", what));
+      n_reads++;
+      if (n_reads > 400) fail($sformatf("%s: time did not become valid", what));
     end while (!raw[31]);
   endtask
 
@@ -202,8 +208,8 @@ module tb_top_resets;
   int k0_cur = 0;  // index of the temperature beat on the bus
   int k5_next = 0;
 
-  function automatic int code0(input int k);
-    return 200 + (k % 3800);
+  function automatic int code0(input int beat);
+    return 200 + (beat % 3800);
   endfunction
 
   // sensing chapter: sat16(((code * GAIN) >>> 12) + OFFSET), temperature.
@@ -215,10 +221,10 @@ module tb_top_resets;
     return int'(lin);
   endfunction
 
-  function automatic int med3(input int a, input int b, input int c);
-    if ((a <= b && b <= c) || (c <= b && b <= a)) return b;
-    if ((b <= a && a <= c) || (c <= a && a <= b)) return a;
-    return c;
+  function automatic int med3(input int val_a, input int val_b, input int val_c);
+    if ((val_a <= val_b && val_b <= val_c) || (val_c <= val_b && val_b <= val_a)) return val_b;
+    if ((val_b <= val_a && val_a <= val_c) || (val_c <= val_a && val_a <= val_b)) return val_a;
+    return val_c;
   endfunction
 
   initial begin
@@ -246,13 +252,13 @@ module tb_top_resets;
   endtask
 
   task automatic stop_stream();
-    int n;
+    int n_cycles;
     stream_on = 0;
-    n = 0;
+    n_cycles  = 0;
     while (!stream_idle) begin
       @(posedge smp_clk);
-      n++;
-      if (n > 100000) fail("stream did not stop (beat not accepted)");
+      n_cycles++;
+      if (n_cycles > 100000) fail("stream did not stop (beat not accepted)");
     end
   endtask
 
@@ -333,34 +339,36 @@ module tb_top_resets;
   // of three, scaling, IIR with acc loaded by the first sample).
   function automatic int iir_model(input int first, input int last, input int shift);
     int h0, h1, h2, med;
-    longint acc, x;
+    longint acc, sample_val;
     h0  = code0(first);
     h1  = h0;
     h2  = h0;
     acc = longint'(scaled0(h0)) <<< 8;
     for (int j = first + 1; j <= last; j++) begin
-      h2  = h1;
-      h1  = h0;
-      h0  = code0(j);
+      h2 = h1;
+      h1 = h0;
+      h0 = code0(j);
       med = med3(h0, h1, h2);
-      x   = longint'(scaled0(med));
-      acc = acc + (((x <<< 8) - acc) >>> shift);
+      sample_val = longint'(scaled0(med));
+      acc = acc + (((sample_val <<< 8) - acc) >>> shift);
     end
     return int'(acc >>> 8);
   endfunction
 
   // Quiesce the stream and check OTHER_CNT and the temperature value.
   task automatic check_stream(input string what);
-    logic [31:0] c, sv;
+    logic [31:0] other_cnt, sv;
     longint lo, hi;
     int exp_code;
     stop_stream();
     wait_ns(800);
     lo = exp_lo + (seg_doomed ? 0 : seg5);
     hi = exp_hi + (seg_doomed ? 0 : seg5);
-    rd(REG_OTHER_CNT, c);
-    check(longint'(c) >= lo && longint'(c) <= hi, $sformatf(
-          "%s: OTHER_CNT %0d, expected %0d..%0d (channel-5 beats delivered)", what, c, lo, hi));
+    rd(REG_OTHER_CNT, other_cnt);
+    check(
+        longint'(other_cnt) >= lo && longint'(other_cnt) <= hi, $sformatf(
+        "%s: OTHER_CNT %0d, expected %0d..%0d (channel-5 beats delivered)", what, other_cnt, lo, hi
+        ));
     if (lo == hi) n_exact_stream++;
     else n_bounded_stream++;
     // Programmed (IIR_SHIFT = 0): the value is the scaled median of the last
@@ -390,8 +398,8 @@ module tb_top_resets;
       fail($sformatf(
            "%s: fewer than three temperature beats since the stream resumed (%0d)", what, seg0_n));
     end
-    $display("%s: OTHER_CNT %0d in %0d..%0d, temperature segment %0d beats", what, c, lo, hi,
-             seg0_n);
+    $display("%s: OTHER_CNT %0d in %0d..%0d, temperature segment %0d beats", what, other_cnt, lo,
+             hi, seg0_n);
   endtask
 
   // Value read while streaming: the median of three consecutive beats of the
@@ -399,7 +407,7 @@ module tb_top_resets;
   int sv_prev_j = -1;
   task automatic sample_sense();
     logic [31:0] sv;
-    int first, n_before, v, c, j, last;
+    int first, n_before, value, code, beat, last;
     bit found;
     if (rwin || seg0_n < 3 + INFLIGHT_MAX) begin
       rd(REG_STATUS, sv);
@@ -408,30 +416,32 @@ module tb_top_resets;
     first = seg0_first;
     rd(REG_SENSE_VALUE, sv);
     if (rwin || seg0_first != first) return;
-    last = s0_last;
-    v = int'($signed(sv[15:0]));
+    last  = s0_last;
+    value = int'($signed(sv[15:0]));
     // scaled0 is strictly increasing (6.56 LSB per code): invert near the
     // estimate.
     found = 0;
-    c = 0;
+    code  = 0;
     for (
-        int cc = ((v + 11520) * 4096) / 26880 - 1; cc <= ((v + 11520) * 4096) / 26880 + 2; cc++
+        int cc = ((value + 11520) * 4096) / 26880 - 1;
+        cc <= ((value + 11520) * 4096) / 26880 + 2;
+        cc++
     ) begin
-      if (!found && cc >= 200 && cc < 4000 && scaled0(cc) == v) begin
+      if (!found && cc >= 200 && cc < 4000 && scaled0(cc) == value) begin
         found = 1;
-        c = cc;
+        code  = cc;
       end
     end
     check(found, $sformatf("SENSE_VALUE[0] 0x%04h is no code of the counting pattern", sv[15:0]));
-    j = last - ((code0(last) - c + 3800) % 3800);
-    check(j >= first && j >= sv_prev_j, $sformatf(
+    beat = last - ((code0(last) - code + 3800) % 3800);
+    check(beat >= first && beat >= sv_prev_j, $sformatf(
           "SENSE_VALUE[0] code %0d (beat %0d) older than the segment start %0d or the last read %0d",
-          c,
-          j,
+          code,
+          beat,
           first,
           sv_prev_j
           ));
-    sv_prev_j = j;
+    sv_prev_j = beat;
     n_value_checks++;
     n_sample_checks++;
   endtask
@@ -449,31 +459,32 @@ module tb_top_resets;
   bit fz_lat  [N_SLOTS];  // expected fuzzy latch
   int fz_eoff [N_SLOTS];  // expected EFF_OFF
 
-  function automatic bit window(input int on, input int off, input int t);
-    if (on < off) return (t >= on) && (t < off);
-    if (on > off) return (t >= on) || (t < off);
+  function automatic bit window(input int on, input int off, input int now);
+    if (on < off) return (now >= on) && (now < off);
+    if (on > off) return (now >= on) || (now < off);
     return 0;
   endfunction
 
-  function automatic logic [7:0] exp_vec(input int t);
-    logic [7:0] v;
-    v = 0;
+  function automatic logic [7:0] exp_vec(input int now);
+    logic [7:0] vec;
+    vec = 0;
     for (int i = 0; i < N_SLOTS; i++) begin
-      if (ent_live[i] && ent_info[i] == 1 && window(ent_on[i], ent_off[i], t)) v[ent_dev[i]] = 1;
-      if (ent_live[i] && ent_info[i] == 2 && fz_lat[i] && window(ent_on[i], fz_eoff[i], t))
-        v[ent_dev[i]] = 1;
+      if (ent_live[i] && ent_info[i] == 1 && window(ent_on[i], ent_off[i], now))
+        vec[ent_dev[i]] = 1;
+      if (ent_live[i] && ent_info[i] == 2 && fz_lat[i] && window(ent_on[i], fz_eoff[i], now))
+        vec[ent_dev[i]] = 1;
     end
-    return v;
+    return vec;
   endfunction
 
   // AUTO outputs 0..5 follow the vector when time and vector are valid, else
   // their safe level; output 6 is ON, output 7 OFF.
   function automatic logic [7:0] exp_feed(input logic [7:0] vec, input bit valid);
-    logic [7:0] f;
-    f = valid ? vec : OUT_SAFE_V;
-    f[6] = 1'b1;
-    f[7] = 1'b0;
-    return f;
+    logic [7:0] feed;
+    feed = valid ? vec : OUT_SAFE_V;
+    feed[6] = 1'b1;
+    feed[7] = 1'b0;
+    return feed;
   endfunction
 
   task automatic write_entry(input int slot);
@@ -553,11 +564,11 @@ module tb_top_resets;
   task automatic check_outputs(input string what);
     logic [31:0] raw, os;
     logic [7:0] vec, fe;
-    int t;
+    int now_sod;
     bit valid;
     rd_time(raw);
-    valid = raw[31];
-    t = tod2sod(raw[16:0]);
+    valid   = raw[31];
+    now_sod = tod2sod(raw[16:0]);
     rd(REG_OUT_STATE, os);
     check(time_valid_out === raw[31], $sformatf(
           "%s: o_time_valid %b, TIME_NOW valid %b", what, time_valid_out, raw[31]));
@@ -566,12 +577,75 @@ module tb_top_resets;
       check_eq({24'd0, feed_en}, 0, $sformatf("%s: o_feed_en unprogrammed", what));
       return;
     end
-    vec = valid ? exp_vec(t) : 8'd0;
+    vec = valid ? exp_vec(now_sod) : 8'd0;
     fe  = exp_feed(vec, valid);
     check_eq(os, {15'd0, valid, vec, fe}, $sformatf(
-             "%s: OUT_STATE at %0d (valid %0d)", what, t, valid));
-    check_eq({24'd0, feed_en}, {24'd0, fe}, $sformatf("%s: o_feed_en at %0d", what, t));
+             "%s: OUT_STATE at %0d (valid %0d)", what, now_sod, valid));
+    check_eq({24'd0, feed_en}, {24'd0, fe}, $sformatf("%s: o_feed_en at %0d", what, now_sod));
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Time-valid gating of the AUTO outputs (units chapter, feed_outputs: AUTO
+  // follows the vector only while sched_en, time valid and vec_valid, else
+  // the safe level). o_time_valid is the feed_regs register that also drives
+  // feed_outputs, and feed_outputs is one register stage, so the AUTO
+  // outputs reach their safe levels at the first core edge after the edge at
+  // which o_time_valid falls: the bound is GATE_CYC_MAX = 1 core cycle. The
+  // scheduler's vec_valid falls one cycle later still, so an output stage
+  // that ignored time valid would be one cycle late and fail here. Checked
+  // at every fall while the core is out of reset and programmed; a fall
+  // counts as observed when an AUTO output had to change.
+  // ---------------------------------------------------------------------------
+  localparam int GATE_CYC_MAX = 1;
+  localparam logic [7:0] AUTO_MASK = 8'h3F;
+  int n_gate_falls = 0;  // o_time_valid falls checked
+  int n_gate_observed = 0;  // of which an AUTO output left its vector value
+  int max_gate_cyc = -1;  // slowest observed fall -> safe levels, core cycles
+  bit gate_tv_q = 0;
+  bit gate_pending = 0;
+  int gate_cyc = 0;
+  logic [7:0] gate_safe;
+  logic [7:0] gate_before;
+
+  always @(negedge clk) begin
+    gate_safe = exp_feed(8'd0, 1'b0);
+    if (gate_pending) begin
+      if (rst_n !== 1'b1 || !prog_ok || time_valid_out !== 1'b0) begin
+        gate_pending = 0;
+      end else begin
+        gate_cyc++;
+        if (feed_en === gate_safe) begin
+          gate_pending = 0;
+          n_gate_observed++;
+          n_checks++;
+          if (gate_cyc > max_gate_cyc) max_gate_cyc = gate_cyc;
+        end else if (gate_cyc >= GATE_CYC_MAX) begin
+          fail($sformatf(
+               "o_feed_en %b, %0d core cycle(s) after o_time_valid fell (was %b): expected the safe levels %b within %0d cycle",
+               feed_en,
+               gate_cyc,
+               gate_before,
+               gate_safe,
+               GATE_CYC_MAX
+               ));
+        end
+      end
+    end
+    if (rst_n === 1'b1 && prog_ok && gate_tv_q === 1'b1 && time_valid_out === 1'b0) begin
+      // The output register still holds the value formed while valid.
+      n_gate_falls++;
+      gate_before = feed_en;
+      if (((feed_en ^ gate_safe) & AUTO_MASK) != 0) begin
+        gate_pending = 1;
+        gate_cyc = 0;
+      end
+    end
+    gate_tv_q = (time_valid_out === 1'b1);
+  end
+
+  // Last rising edge of the timebase clock (clock-stop phase).
+  longint last_tb_edge_ps = 0;
+  always @(posedge tb_clk) last_tb_edge_ps = $time;
 
   // ---------------------------------------------------------------------------
   // AXI4-Lite traffic that a core reset may cut: the transfer in flight is
@@ -579,6 +653,8 @@ module tb_top_resets;
   // reset handling of its own).
   // ---------------------------------------------------------------------------
   bit axi_busy = 0;
+  bit c3_req = 0;  // traffic: issue a PRESCALE write next
+  bit c3_sent = 0;  // that write has been answered
   bit traffic_stop = 0;
   bit traffic_done = 1;
 
@@ -594,20 +670,20 @@ module tb_top_resets;
   endtask
 
   task automatic axi_random_op();
-    logic [31:0] d;
+    logic [31:0] rdata;
     int op;
     op = trnd(8);
     axi_busy = 1;
     case (op)
       0, 1, 2: time_burst(1 + trnd(4));
-      3: rd(REG_STATUS, d);
+      3: rd(REG_STATUS, rdata);
       4: begin
-        rd(tbl_addr(ent_idx[0], 0), d);
+        rd(tbl_addr(ent_idx[0], 0), rdata);
         if (prog_ok && ent_live[0])
-          check_eq(d, entry_word(1, 0, ent_dev[0], ent_on[0]), "table ON word under traffic");
+          check_eq(rdata, entry_word(1, 0, ent_dev[0], ent_on[0]), "table ON word under traffic");
       end
       5: sample_sense();
-      6: rd(REG_OTHER_CNT, d);
+      6: rd(REG_OTHER_CNT, rdata);
       default: if (prog_ok) wr(REG_OUT_SAFE, {24'd0, OUT_SAFE_V});
     endcase
     axi_busy = 0;
@@ -625,37 +701,38 @@ module tb_top_resets;
 
   task automatic wait_healthy(input string what);
     logic [31:0] st;
-    int n;
-    n = 0;
+    int n_reads;
+    n_reads = 0;
     do begin
       rd(REG_STATUS, st);
-      n++;
-      if (n > 600)
+      n_reads++;
+      if (n_reads > 600)
         fail($sformatf("%s: inputs not healthy / SAFE_FEED still in use: STATUS 0x%03h", what, st));
     end while (!(st[ST_T_HEALTHY] && st[ST_O_HEALTHY] && !st[ST_SAFE_ACTIVE]));
   endtask
 
   task automatic wait_time_invalid(input string what, input int max_ns);
-    int n;
-    n = 0;
+    int n_cycles;
+    n_cycles = 0;
     while (time_valid_out !== 1'b0) begin
       @(posedge clk);
-      n++;
-      if (n > max_ns * 4 / 10)
+      n_cycles++;
+      if (n_cycles > max_ns * 4 / 10)
         fail($sformatf("%s: o_time_valid still 1 after %0d ns", what, max_ns));
     end
   endtask
 
   task automatic check_table_zero(input string what);
-    int e;
+    int entry;
     for (int i = 0; i < N_SLOTS; i++)
       for (int w = 0; w < 3; w++)
         chk_rd(tbl_addr(ent_idx[i], w), 0, 32'hFFFF_FFFF, $sformatf(
                "%s: entry %0d word %0d", what, ent_idx[i], w));
     for (int i = 0; i < 4; i++) begin
-      e = trnd(256);
+      entry = trnd(256);
       for (int w = 0; w < 3; w++)
-      chk_rd(tbl_addr(e, w), 0, 32'hFFFF_FFFF, $sformatf("%s: entry %0d word %0d", what, e, w));
+      chk_rd(tbl_addr(entry, w), 0, 32'hFFFF_FFFF, $sformatf(
+             "%s: entry %0d word %0d", what, entry, w));
     end
   endtask
 
@@ -663,10 +740,10 @@ module tb_top_resets;
   task automatic check_defaults(input string what);
     chk_rd(REG_CTRL, 0, 32'hFFFF_FFFF, {what, ": CTRL"});
     chk_rd(REG_IRQ_ENABLE, 0, 32'hFFFF_FFFF, {what, ": IRQ_ENABLE"});
-    // SAFE_FEED may be set by safe_active rising after the reset, OVERRUN by
-    // a second that ends during the first scan.
-    chk_rd(REG_IRQ_STATUS, 0, ~((32'h1 << IRQ_SAFE_FEED) | (32'h1 << IRQ_OVERRUN)), {
-           what, ": IRQ_STATUS"});
+    // safe_active resets to 1 (fuzzy chapter), so SAFE_FEED reads 0 until a
+    // later return to SAFE_FEED; OVERRUN may be set by a second that ends
+    // during the first scan.
+    chk_rd(REG_IRQ_STATUS, 0, ~(32'h1 << IRQ_OVERRUN), {what, ": IRQ_STATUS"});
     chk_rd(REG_TIME_SET, 0, 32'hFFFF_FFFF, {what, ": TIME_SET"});
     chk_rd(REG_PRESCALE, PRESCALE_DEFAULT, 32'hFFFF_FFFF, {what, ": PRESCALE"});
     chk_rd(REG_OUT_MODE, 0, 32'hFFFF_FFFF, {what, ": OUT_MODE"});
@@ -690,33 +767,53 @@ module tb_top_resets;
   // ---------------------------------------------------------------------------
   task automatic phase_core_reset(input string what);
     logic [31:0] raw;
-    int sod_before, sod_after, dly, n;
+    int sod_before, sod_after, dly, n_polls;
     longint t_before, t_after, adv_max;
     check_outputs({what, ": before"});
     time_burst(4);
     sod_before = tc_sod;
     t_before   = tc_ps;
-    // A divisor command (same value) in flight at the reset: the timebase
-    // either applies it or not; the time keeps running either way.
+    // A divisor command (same value) in flight at the reset: the traffic
+    // issues it on request, the reset follows its response by 0..40 ns,
+    // inside the C3 round trip. The timebase either applies it or not; the
+    // time keeps running either way.
     wait_cmd_idle();
-    wr(REG_PRESCALE, DIV_RUN);
-    tc_note_div(DIV_RUN);
-    cov_core_rst_c3++;
+    c3_req = 0;
+    c3_sent = 0;
     dly = 5 + trnd(120);
     fork
       begin : a_traffic
-        forever axi_random_op();
+        forever begin
+          if (c3_req) begin
+            wr(REG_PRESCALE, DIV_RUN);
+            tc_note_div(DIV_RUN);
+            c3_req  = 0;
+            c3_sent = 1;
+          end
+          axi_random_op();
+        end
       end
     join_none
     wait_ns(dly);
-    n = 0;
+    n_polls = 0;
     while (!axi_busy) begin
       @(posedge clk);
-      n++;
-      if (n > 1000) fail({what, ": bus traffic did not start"});
+      n_polls++;
+      if (n_polls > 1000) fail({what, ": bus traffic did not start"});
     end
     #(1000 + trnd(9000));
+    c3_req  = 1;
+    n_polls = 0;
+    while (!c3_sent) begin
+      @(posedge clk);
+      n_polls++;
+      if (n_polls > 20000) fail({what, ": PRESCALE write before the reset not answered"});
+    end
+    #(trnd(40_000));
     rst_n = 1'b0;
+    // Observed at the reset: the register block still waits for the C3
+    // acknowledge (internal STATUS.CMD_BUSY term, read only for the cover).
+    if (u_dut.u_regs.cmd_busy === 1'b1) cov_core_rst_c3++;
     disable a_traffic;
     if (stream_on) cov_core_rst_traffic++;
     if (axi_busy) cov_core_rst_axi++;
@@ -808,12 +905,12 @@ module tb_top_resets;
     check(safe_active_out === 1'b1 && irq === 1'b1, $sformatf(
           "sample reset: o_safe_active %b o_irq %b", safe_active_out, irq));
     if (longint'(u_mon.last_safe_rise_time) > t_rst) begin
-      longint d;
-      d = (longint'(u_mon.last_safe_rise_time) - t_rst) / 1000;
-      if (d > max_stale_safe_ns) max_stale_safe_ns = d;
-      check(d <= STALE_CYC * 25 / 10 + 500, $sformatf(
-            "sample reset: SAFE_FEED %0d ns after the last sample (STALE_LIMIT %0d cycles)",
-            d,
+      longint delay_ns;
+      delay_ns = (longint'(u_mon.last_safe_rise_time) - t_rst) / 1000;
+      if (delay_ns > max_stale_safe_ns) max_stale_safe_ns = delay_ns;
+      check(delay_ns <= STALE_CYC * 25 / 10 + 500, $sformatf(
+            "sample reset: SAFE_FEED %0d ns after the sample-domain reset (STALE_LIMIT %0d cycles)",
+            delay_ns,
             STALE_CYC
             ));
     end else begin
@@ -831,18 +928,18 @@ module tb_top_resets;
   // Sample reset while the stream is backpressured (core reset holding C1).
   task automatic phase_smp_reset_bp();
     longint s0;
-    int n;
+    int n_cycles;
     bit core_first;
     wait_healthy("backpressure: before");
     s0 = u_axis.n_stall;
     rst_n = 1'b0;
-    cov_core_rst_traffic++;
+    if (stream_on && tvalid === 1'b1) cov_core_rst_traffic++;
     core_reset_forget();
-    n = 0;
+    n_cycles = 0;
     while (u_axis.n_stall < s0 + 20) begin
       @(posedge smp_clk);
-      n++;
-      if (n > 1000) fail("backpressure: tready did not fall with the core in reset");
+      n_cycles++;
+      if (n_cycles > 1000) fail("backpressure: tready did not fall with the core in reset");
     end
     #(trnd(7919));
     if (tvalid === 1'b1 && tready === 1'b0) cov_smp_rst_bp++;
@@ -901,12 +998,12 @@ module tb_top_resets;
     end else begin
       // Window across midnight: let the time roll over with the entry active.
       logic [31:0] raw;
-      int n;
-      n = 0;
+      int n_reads;
+      n_reads = 0;
       do begin
         rd_time(raw);
-        n++;
-        if (n > 800) fail({what, ": time did not roll over to 00:00:xx"});
+        n_reads++;
+        if (n_reads > 800) fail({what, ": time did not roll over to 00:00:xx"});
       end while (!(raw[31] && tod2sod(
           raw[16:0]
       ) < 600));
@@ -999,6 +1096,178 @@ module tb_top_resets;
     wait_valid_chk("mid-entry: back to noon");
     start_stream();
     wait_healthy("mid-entry: stream back");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // (c2) Timebase clock stopped while entries are active (errors chapter,
+  // "timebase clock stops"; time chapter, time valid): no snapshot within
+  // SNAP_TIMEOUT core cycles makes the time invalid, TIME_LOST and the IRQ
+  // are set, AUTO outputs go to their safe levels and the fuzzy latches
+  // clear. The timebase is not reset, so after the restart the time is valid
+  // again with time_set = 1 and continues from the value it stopped at.
+  // ---------------------------------------------------------------------------
+  localparam int CORE_PERIOD_PS = 2500;
+  localparam int C2_ROUND_TRIP_NS = 200;  // clocks chapter: a snapshot at least every 200 ns
+  localparam int C2_ROUND_TRIP_CYC = C2_ROUND_TRIP_NS * 1000 / CORE_PERIOD_PS;
+
+  task automatic phase_tb_clock_stop();
+    logic [31:0] fp_word, irqs, raw, stat;
+    int slot, dev, eff, dur, before_sod, stopped_sod, after_sod, n_cyc, fall_cyc, adv, adv_max;
+    int stop_ns;
+    longint t_before, t_stop_set, t_fall_edge, t_restart, t_after;
+    bit entries_active;
+    slot = 3;
+    dev  = ent_dev[slot];
+    // Stale inputs: FP in use is SAFE_FEED, so the fuzzy latch is predictable.
+    stop_stream();
+    wait_ns(STALE_CYC * 25 / 10 + 800);
+    rd(REG_FP_IN_USE, fp_word);
+    check_eq(fp_word, {15'd0, 1'b1, 16'(SAFE_FP)}, "clock stop: FP_IN_USE with stale inputs");
+    set_time_chk(T_BASE + 30);
+    wait_valid_chk("clock stop");
+    write_entry(slot);
+    dur = (ent_off[slot] - ent_on[slot] + SECONDS_PER_DAY) % SECONDS_PER_DAY;
+    eff = int'((longint'(dur) * SAFE_FP + 16384) >>> 15);
+    fz_eoff[slot] = sod_add(ent_on[slot], eff);
+    fz_lat[slot] = 1;
+    wait_scan();
+    chk_rd(tbl_addr(ent_idx[slot], 2), {1'b1, 14'd0, 17'(fz_eoff[slot])}, 32'hFFFF_FFFF,
+           "clock stop: fuzzy latch {LATCHED, EFF_OFF} before the stop");
+    check_outputs("clock stop: before the stop");
+    wr(REG_IRQ_STATUS, 32'hFF);
+    wait_core(4);
+    check(irq === 1'b0, "clock stop: o_irq after W1C before the stop");
+    time_burst(3);
+    before_sod = tc_sod;
+    t_before   = tc_ps;
+    #(trnd(19991));
+    // Timed entry on output 1, fuzzy entry on output 3, midnight-window
+    // entry on output 5; outputs 0 and 1 have safe levels that differ.
+    entries_active = (feed_en[1] === 1'b1) && (feed_en[dev] === 1'b1) && (feed_en[5] === 1'b1);
+    check(entries_active, $sformatf(
+          "clock stop: entries not active at the stop (feed_en %b)", feed_en));
+    t_stop_set = $time;
+    u_clk.tb_clk_stop = 1'b1;
+    // Time valid falls SNAP_TIMEOUT core cycles after the last capture. The
+    // last capture lies within one C2 round trip of the last timebase edge:
+    // no later (only a load made by that edge can still arrive) and no
+    // earlier (a snapshot arrives at least every round trip while the clock
+    // runs); one more cycle for the time-valid register.
+    n_cyc = 0;
+    while (time_valid_out !== 1'b0) begin
+      @(negedge clk);
+      n_cyc++;
+      if (n_cyc > SNAP_TIMEOUT + 2 * C2_ROUND_TRIP_CYC + 100)
+        fail($sformatf("clock stop: o_time_valid still 1 %0d core cycles after the stop", n_cyc));
+    end
+    t_fall_edge = longint'($time) - CORE_PERIOD_PS / 2;
+    fall_cyc = int'((t_fall_edge - last_tb_edge_ps + CORE_PERIOD_PS - 1) / CORE_PERIOD_PS);
+    clk_stop_fall_cyc = fall_cyc;
+    $display(
+        "clock stop: o_time_valid fell %0d core cycles after the last timebase edge (bounds %0d..%0d)",
+        fall_cyc, SNAP_TIMEOUT - C2_ROUND_TRIP_CYC, SNAP_TIMEOUT + C2_ROUND_TRIP_CYC + 1);
+    check(fall_cyc >= SNAP_TIMEOUT - C2_ROUND_TRIP_CYC, $sformatf(
+          "clock stop: time invalid after %0d core cycles, before SNAP_TIMEOUT %0d minus a round trip",
+          fall_cyc,
+          SNAP_TIMEOUT
+          ));
+    check(fall_cyc <= SNAP_TIMEOUT + C2_ROUND_TRIP_CYC + 1, $sformatf(
+          "clock stop: time invalid after %0d core cycles, beyond SNAP_TIMEOUT %0d plus a round trip",
+          fall_cyc,
+          SNAP_TIMEOUT
+          ));
+    check(last_tb_edge_ps <= t_stop_set + 20_000, "clock stop: timebase clock did not stop");
+    wait_core(3);
+    // Outputs at the safe levels (also checked cycle by cycle by the gating
+    // monitor), IRQ, status, the last snapshot held.
+    check(feed_en === exp_feed(8'd0, 1'b0), $sformatf(
+          "clock stop: o_feed_en %b, expected the safe levels %b", feed_en, exp_feed(8'd0, 1'b0)));
+    rd(REG_IRQ_STATUS, irqs);
+    check(irqs[IRQ_TIME_LOST] === 1'b1 && irq === 1'b1, $sformatf(
+          "clock stop: TIME_LOST %b o_irq %b", irqs[IRQ_TIME_LOST], irq));
+    rd(REG_STATUS, stat);
+    check(stat[ST_TIME_VALID] === 1'b0 && stat[ST_TIME_SET] === 1'b1, $sformatf(
+          "clock stop: STATUS 0x%03h (expected TIME_VALID 0, TIME_SET 1)", stat));
+    rd_time(raw);
+    stopped_sod = tod2sod(raw[16:0]);
+    check(raw[31] === 1'b0 && raw[30] === 1'b1, $sformatf(
+          "clock stop: TIME_NOW 0x%08h (expected not valid, time set)", raw));
+    adv = (stopped_sod - before_sod + SECONDS_PER_DAY) % SECONDS_PER_DAY;
+    adv_max = int'((t_stop_set - t_before + 300_000) / sec_min_ps) + 1;
+    check(adv <= adv_max, $sformatf(
+          "clock stop: last snapshot %0d is %0d s after the read %0d before the stop (at most %0d)",
+          stopped_sod,
+          adv,
+          before_sod,
+          adv_max
+          ));
+    // The validity change starts a scan made with the time invalid: every
+    // latch clears.
+    wait_ns(SCAN_CYCLES_MAX * 25 / 10 + 700);
+    fz_lat[slot] = 0;
+    chk_rd(tbl_addr(ent_idx[slot], 2), 0, 32'hFFFF_FFFF, "clock stop: fuzzy latch cleared");
+    check_outputs("clock stop: AUTO outputs at safe levels");
+    // Stopped for several seconds of the running divisor: the time stands.
+    stop_ns = 12_000 + trnd(8000);
+    wait_ns(stop_ns);
+    chk_rd(REG_TIME_NOW, {2'b01, 13'd0, sod2tod(stopped_sod)}, 32'hFFFF_FFFF,
+           "clock stop: TIME_NOW stands while the clock is stopped");
+    rd(REG_IRQ_STATUS, irqs);
+    check(irqs[IRQ_TIME_LOST] === 1'b1, "clock stop: TIME_LOST not sticky");
+    wr(REG_IRQ_STATUS, 32'hFF);
+    rd(REG_IRQ_STATUS, irqs);
+    check(irqs == 0, $sformatf("clock stop: IRQ_STATUS 0x%02h after W1C while stopped", irqs));
+    check_outputs("clock stop: outputs while stopped");
+    // Restart: valid again within two round trips (the transfer cut by the
+    // stop completes, then a fresh snapshot), time_set still 1, the time
+    // continues from the value it stopped at.
+    t_restart = $time;
+    u_clk.tb_clk_stop = 1'b0;
+    tc_set(stopped_sod);
+    tc_anchor_ps = t_restart;
+    n_cyc = 0;
+    while (time_valid_out !== 1'b1) begin
+      @(negedge clk);
+      n_cyc++;
+      if (n_cyc > 4 * C2_ROUND_TRIP_CYC) fail("clock stop: time not valid again after the restart");
+    end
+    clk_stop_rise_ns = int'((longint'($time) - t_restart) / 1000);
+    $display("clock stop: stopped %0d ns, o_time_valid high %0d ns after the restart (bound %0d)",
+             int'((t_restart - t_stop_set) / 1000), clk_stop_rise_ns, 2 * C2_ROUND_TRIP_NS);
+    check(clk_stop_rise_ns <= 2 * C2_ROUND_TRIP_NS, $sformatf(
+          "clock stop: time valid %0d ns after the restart (bound %0d)",
+          clk_stop_rise_ns,
+          2 * C2_ROUND_TRIP_NS
+          ));
+    rd_time(raw);
+    t_after = u_axil.last_r_time;
+    after_sod = tod2sod(raw[16:0]);
+    adv = (after_sod - stopped_sod + SECONDS_PER_DAY) % SECONDS_PER_DAY;
+    adv_max = int'((t_after - t_restart + 300_000) / sec_min_ps) + 1;
+    check(raw[31] === 1'b1 && raw[30] === 1'b1 && adv <= adv_max, $sformatf(
+          "clock stop: TIME_NOW 0x%08h after the restart: expected valid, set, %0d + 0..%0d s",
+          raw,
+          stopped_sod,
+          adv_max
+          ));
+    chk_rd(REG_PRESCALE, DIV_RUN, 32'hFFFF_FFFF, "clock stop: PRESCALE unchanged");
+    rd(REG_IRQ_STATUS, irqs);
+    check(irqs[IRQ_TIME_LOST] === 1'b0, "clock stop: TIME_LOST set again by the restart");
+    // The running divisor still applies: the reads chain at DIV_RUN seconds.
+    time_burst(20);
+    // The latch forms again at the first valid scan inside the window.
+    fz_lat[slot] = window(ent_on[slot], ent_off[slot], tc_sod);
+    wait_scan();
+    chk_rd(tbl_addr(ent_idx[slot], 2), fz_lat[slot] ? {1'b1, 14'd0, 17'(fz_eoff[slot])} : 32'd0,
+           32'hFFFF_FFFF, "clock stop: latch after the restart");
+    check_outputs("clock stop: recovered");
+    if (entries_active && fall_cyc > 0) cov_tb_clk_stop++;
+    clear_entry(slot);
+    fz_lat[slot] = 0;
+    wr(REG_IRQ_STATUS, 32'hFF);
+    start_stream();
+    wait_healthy("clock stop: stream back");
+    n_recoveries++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1097,12 +1366,19 @@ module tb_top_resets;
   // ---------------------------------------------------------------------------
   // (f) Overlapping resets of two or three domains at random times
   // ---------------------------------------------------------------------------
+  // Reset input edges of the current iteration (module scope: written by the
+  // forked branches).
+  longint t_assert [3];
+  longint t_release[3];
+
   task automatic overlap_iter(input int it, input logic [2:0] mask);
     longint off_ps [3];
     longint hold_ps[3];
     longint min_ps [3];
+    longint common_start, common_end, last_off;
+    int n_overlap_pairs;
     logic [31:0] raw, irqs;
-    int n, new_sod;
+    int n_polls, new_sod;
     bit tv_before;
     string what;
     what = $sformatf("overlap %0d mask %b", it, mask);
@@ -1113,10 +1389,21 @@ module tb_top_resets;
       off_ps[d]  = longint'(trnd(400_000)) + 1 + trnd(997);
       hold_ps[d] = min_ps[d] + ((trnd(4) == 0) ? trnd(5000) : trnd(900_000));
     end
+    // The first iteration of each mask holds every reset until after the
+    // last one is asserted, so that each overlap is seen at least once.
+    if (it < 4) begin
+      last_off = 0;
+      for (int d = 0; d < 3; d++) if (mask[d] && off_ps[d] > last_off) last_off = off_ps[d];
+      for (int d = 0; d < 3; d++)
+      if (mask[d] && off_ps[d] + hold_ps[d] <= last_off)
+        hold_ps[d] = last_off - off_ps[d] + min_ps[d] + trnd(100_000);
+    end
+    for (int d = 0; d < 3; d++) begin
+      t_assert[d]  = 0;
+      t_release[d] = 0;
+    end
     wr(REG_IRQ_STATUS, 32'hFF);
     tv_before = time_valid_out;
-    if (mask == 3'b111) cov_overlap3++;
-    else cov_overlap2++;
     traffic_stop = 0;
     traffic_done = 0;
     fork
@@ -1130,6 +1417,7 @@ module tb_top_resets;
         if (mask[0]) begin
           #(off_ps[0]);
           rst_n = 1'b0;
+          t_assert[0] = $time;
           disable f_traffic;
           if (stream_on) cov_core_rst_traffic++;
           if (axi_busy) cov_core_rst_axi++;
@@ -1138,6 +1426,7 @@ module tb_top_resets;
           traffic_done = 1;
           #(hold_ps[0]);
           rst_n = 1'b1;
+          t_release[0] = $time;
         end
       end
       begin
@@ -1145,9 +1434,11 @@ module tb_top_resets;
           #(off_ps[1]);
           if (tvalid === 1'b1) cov_smp_rst_traffic++;
           if (tvalid === 1'b1 && tready !== 1'b1) cov_smp_rst_bp++;
-          smp_rst_n = 1'b0;
+          smp_rst_n   = 1'b0;
+          t_assert[1] = $time;
           #(hold_ps[1]);
           smp_rst_n = 1'b1;
+          t_release[1] = $time;
         end
       end
       begin
@@ -1156,18 +1447,37 @@ module tb_top_resets;
           if (stream_on || axi_busy) cov_tb_rst_traffic++;
           if (feed_en[1] && prog_ok) cov_tb_mid_entry++;
           tb_rst_n = 1'b0;
+          t_assert[2] = $time;
           tc_tb_reset();
           #(hold_ps[2]);
           tb_rst_n = 1'b1;
+          t_release[2] = $time;
         end
       end
     join
+    // Overlap as observed: the reset inputs were low together.
+    n_overlap_pairs = 0;
+    for (int d = 0; d < 3; d++)
+      for (int e = d + 1; e < 3; e++)
+        if (mask[d] && mask[e] && t_assert[d] < t_release[e] && t_assert[e] < t_release[d])
+          n_overlap_pairs++;
+    common_start = 0;
+    common_end   = 64'h7FFF_FFFF_FFFF_FFFF;
+    for (int d = 0; d < 3; d++) begin
+      if (mask[d] && t_assert[d] > common_start) common_start = t_assert[d];
+      if (mask[d] && t_release[d] < common_end) common_end = t_release[d];
+    end
+    if (mask == 3'b111 && common_start < common_end) cov_overlap3++;
+    else if (n_overlap_pairs > 0) cov_overlap2++;
+    if (mask == 3'b111 && common_start < common_end)
+      $display("%s: %0d overlapping reset pairs, all three together", what, n_overlap_pairs);
+    else $display("%s: %0d overlapping reset pair(s)", what, n_overlap_pairs);
     traffic_stop = 1;
-    n = 0;
+    n_polls = 0;
     while (!traffic_done) begin
       @(posedge clk);
-      n++;
-      if (n > 20000) fail({what, ": bus traffic did not stop"});
+      n_polls++;
+      if (n_polls > 20000) fail({what, ": bus traffic did not stop"});
     end
     // Recovery.
     if (mask[0]) begin
@@ -1244,6 +1554,8 @@ module tb_top_resets;
     phase_smp_reset_bp();
     $display("phase: timebase reset in the middle of an active entry");
     phase_tb_reset_mid_entry();
+    $display("phase: timebase clock stopped with entries active");
+    phase_tb_clock_stop();
     $display("phase: commands around a timebase reset, busy crossing");
     phase_cmd_tb_reset();
     $display("phase: overlapping resets (%0d iterations)", n_iters);
@@ -1268,6 +1580,12 @@ module tb_top_resets;
         n_bounded_stream, n_value_checks, n_sample_checks);
     $display("top_resets: max timebase-reset-to-invalid %0d ns, max stale-to-SAFE_FEED %0d ns",
              max_tv_fall_ns, max_stale_safe_ns);
+    $display(
+        "top_resets: timebase clock stop to invalid %0d core cycles (SNAP_TIMEOUT %0d), restart to valid %0d ns",
+        clk_stop_fall_cyc, SNAP_TIMEOUT, clk_stop_rise_ns);
+    $display(
+        "top_resets: time-valid gating: falls=%0d observed=%0d max_cycles_to_safe=%0d (bound %0d)",
+        n_gate_falls, n_gate_observed, max_gate_cyc, GATE_CYC_MAX);
     $display("cover: stream_backpressure=%0d", u_axis.n_stall);
     $display("cover: timebase_reset_mid_entry=%0d rollover_with_active_entry=%0d",
              cov_tb_mid_entry, cov_rollover_active);
@@ -1278,6 +1596,12 @@ module tb_top_resets;
     $display("cover: c3_busy_rejection=%0d cmd_completed_after_timebase_reset=%0d",
              cov_busy_reject, cov_cmd_after_tb_rst);
     $display("cover: overlap_two=%0d overlap_three=%0d", cov_overlap2, cov_overlap3);
+    $display("cover: timebase_clock_stop=%0d time_valid_gating=%0d", cov_tb_clk_stop,
+             n_gate_observed);
+    $display("FIGURE tb_clock_stop_to_invalid_cycles=%0d bound=%0d..%0d", clk_stop_fall_cyc,
+             SNAP_TIMEOUT - C2_ROUND_TRIP_CYC, SNAP_TIMEOUT + C2_ROUND_TRIP_CYC + 1);
+    $display("FIGURE time_invalid_to_safe_outputs_cycles=%0d bound=%0d falls=%0d", max_gate_cyc,
+             GATE_CYC_MAX, n_gate_observed);
     $display("torn_reads=%0d", n_torn);
     if (n_torn > 0) fail($sformatf("%0d torn TIME_NOW reads", n_torn));
     if (u_axis.n_stall == 0 || n_bp == 0) fail("cover: no stream backpressure observed");
@@ -1285,6 +1609,7 @@ module tb_top_resets;
     if (cov_rollover_active == 0) fail("cover: no midnight rollover with an active entry");
     if (cov_core_rst_traffic == 0 || cov_core_rst_axi == 0)
       fail("cover: no core reset during stream and bus traffic");
+    if (cov_core_rst_c3 == 0) fail("cover: no core reset with a C3 command in flight");
     if (cov_smp_rst_traffic == 0 || cov_smp_rst_bp == 0)
       fail("cover: no sample reset during streaming / under backpressure");
     if (cov_tb_rst_traffic == 0) fail("cover: no timebase reset during traffic");
@@ -1292,6 +1617,8 @@ module tb_top_resets;
     if (cov_cmd_after_tb_rst == 0) fail("cover: no command completed after a timebase reset");
     if (cov_overlap2 == 0 || cov_overlap3 == 0) fail("cover: overlapping resets not exercised");
     if (n_exact_stream == 0 || n_value_checks == 0) fail("cover: no exact stream check");
+    if (cov_tb_clk_stop == 0) fail("cover: no timebase clock stop with active entries");
+    if (n_gate_observed == 0) fail("cover: no time-valid fall with an AUTO output to change");
     $display("PASS top_resets (seed %0d, %0d checks)", seed, n_checks);
     $finish;
   end

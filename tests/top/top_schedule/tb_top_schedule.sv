@@ -1,8 +1,8 @@
-// Top-level schedule test: timed and fuzzy entries programmed over AXI4-Lite,
-// time set through the command crossing with a short divisor, every o_feed_en
-// edge checked at its second against a schedule model written here from the
-// schedule chapter (validation, window, fuzzy latch, OR per output, output
-// modes, safe levels); skip counters, STATE words and midnight rollover.
+// Top-level schedule test: timed and fuzzy entries over AXI4-Lite, time set
+// through the command crossing with a short divisor, every o_feed_en edge
+// checked against its second's time window and a schedule model written
+// here (validation, window, fuzzy latch, OR, modes, safe levels); skip
+// counters, STATE words, midnight rollover.
 `timescale 1ps / 1ps
 
 module tb_top_schedule;
@@ -10,7 +10,28 @@ module tb_top_schedule;
 
   localparam int DIV = 200;  // timebase cycles per second: 4 us
   localparam int DAY = 86400;
-  localparam int NE = 256;
+  localparam longint CORE_CYCLE_PS = 2_500;
+  // Latest o_feed_en edge driven by the scan of a second, after the poll of
+  // TIME_NOW that first returned that second: the time reaches the core at
+  // most 200 ns after the timebase tick (clocks.rst, schedule.rst), the scan
+  // commits its vector at most SCAN_CYCLES_MAX core cycles after its start,
+  // plus one cycle for each bus table access during the scan, and
+  // feed_outputs registers it once more. The poll returns after the core has
+  // the second, so the bound holds from the poll as well:
+  // 200 ns + (528 + 1) * 2.5 ns = 1522.5 ns without table traffic.
+  localparam longint SNAP_AGE_MAX_PS = 200_000;
+  localparam int OUT_REG_CYCLES = 1;
+  localparam longint EDGE_LAG_BASE_PS =
+      SNAP_AGE_MAX_PS + longint'(SCAN_CYCLES_MAX + OUT_REG_CYCLES) * CORE_CYCLE_PS;
+  // Earliest edge: the last poll that returned the previous second started
+  // before the core had the new one, and a scan reads all N_ENTRIES entries,
+  // one per cycle, before it commits its vector.
+  localparam longint EDGE_LEAD_MIN_PS = longint'(N_ENTRIES) * CORE_CYCLE_PS;
+  // Which time window settle() checks the edges since the last settle point against.
+  localparam int WIN_NONE = 0;  // power-on: no window
+  localparam int WIN_SCAN = 1;  // scan of the current second
+  localparam int WIN_BUS = 2;  // a configuration write (bus_win_lo_ps .. now)
+  localparam int WIN_LOST = 3;  // time lost by a timebase reset (lost_win_lo_ps .. now)
   // A scan ends at most 1.32 us after the time reaches the core; mid-second
   // work starts after that and ends well before the next second.
   localparam longint MID_LO_PS = 1_800_000;
@@ -23,11 +44,11 @@ module tb_top_schedule;
   localparam int RACE_N = 96;
 
   // ---------------------------------------------------------------------------
-  // Schedule model (schedule chapter), all 256 entries
+  // Schedule model (schedule chapter), all N_ENTRIES entries
   // ---------------------------------------------------------------------------
-  logic [31:0] m_on[NE];
-  logic [31:0] m_off[NE];
-  logic [31:0] m_state[NE];
+  logic [31:0] m_on[N_ENTRIES];
+  logic [31:0] m_off[N_ENTRIES];
+  logic [31:0] m_state[N_ENTRIES];
   logic [7:0] m_vec = '0;
   bit m_vec_valid = 0;
   int m_fp = 18204;  // SAFE_FEED in use (no samples: both inputs faulted)
@@ -41,7 +62,12 @@ module tb_top_schedule;
   // Observation of the time (TIME_NOW polled between bus operations).
   bit obs_valid = 0;
   int obs_t = 0;
-  longint unsigned obs_time = 0;
+  longint unsigned obs_time = 0;  // end of the poll that first returned obs_t
+  longint unsigned sec_lo_ps = 0;  // start of the last poll that returned the value before
+  longint unsigned last_poll_start_ps = 0;
+  int n_tbl_acc_sec = 0;  // bus table accesses since sec_lo_ps
+  longint unsigned bus_win_lo_ps = 0;
+  longint unsigned lost_win_lo_ps = 0;
   bit set_pending = 0;
   int set_target = 0;
 
@@ -66,8 +92,16 @@ module tb_top_schedule;
   int cov_safe_invalid = 0;
   int n_dur_file = 0;
   int n_dur_dut = 0;
-  longint max_edge_lag_ps = 0;  // scan-driven edges, from the second seen to the edge
-  bit measure_lag = 0;
+  // Scan-driven edges: the latest after the second was seen (and its bound),
+  // the earliest after the last poll of the previous second started.
+  longint max_edge_lag_ps = 0;
+  longint max_edge_lag_limit_ps = 0;
+  longint min_edge_lead_ps = 64'h7FFF_FFFF_FFFF_FFFF;
+  int n_window_checks = 0;
+  int n_scan_edges = 0;
+  // Checks of the testbench's own model against the model's vectors and the
+  // test's own assumptions: counted apart from the design checks (n_checks).
+  int n_model_checks = 0;
 
   // Durations from the model's vectors (on off fp eff_off).
   int dur_on[2048];
@@ -84,13 +118,18 @@ module tb_top_schedule;
     return rng_state % range;
   endfunction
 
+  task automatic model_check(input bit cond, input string msg);
+    n_model_checks++;
+    if (!cond) fail($sformatf("testbench model: %s", msg));
+  endtask
+
   function automatic int word_sod(input logic [31:0] w);
     return 3600 * int'(w[16:12]) + 60 * int'(w[11:6]) + int'(w[5:0]);
   endfunction
 
-  function automatic bit window(input int on, input int off, input int t);
-    if (on < off) return (t >= on) && (t < off);
-    if (on > off) return (t >= on) || (t < off);
+  function automatic bit window(input int on, input int off, input int sod);
+    if (on < off) return (sod >= on) && (sod < off);
+    if (on > off) return (sod >= on) || (sod < off);
     return 0;
   endfunction
 
@@ -115,116 +154,151 @@ module tb_top_schedule;
     return -2;
   endfunction
 
-  // One scan of the whole table at time t (valid v) with the FP in use.
-  task automatic model_scan(input bit v, input int t);
+  // One scan of the whole table at second scan_sod (valid time_ok) with the
+  // FP in use.
+  task automatic model_scan(input bit time_ok, input int scan_sod);
     logic [7:0] vec;
-    int r, on, off, eo, dev;
-    bit act, inw;
+    int reason, on, off, eff_off, dev;
+    bit active, in_window;
     vec = '0;
     for (int k = 0; k < N_SKIP; k++) m_skip_scan[k] = 0;
-    for (int n = 0; n < NE; n++) begin
-      act = 0;
-      if (!v) begin
+    for (int n = 0; n < N_ENTRIES; n++) begin
+      active = 0;
+      if (!time_ok) begin
         m_state[n] = '0;
       end else begin
-        r = verdict(m_on[n], m_off[n]);
-        if (r != -2) begin
-          if (r >= 0) m_skip_scan[r]++;
+        reason = verdict(m_on[n], m_off[n]);
+        if (reason != -2) begin
+          if (reason >= 0) m_skip_scan[reason]++;
           m_state[n] = '0;
         end else begin
           on  = word_sod(m_on[n]);
           off = word_sod(m_off[n]);
           dev = int'(m_on[n][23:17]);
-          if (on == off && t == on) cov_on_eq_off++;
-          inw = window(on, off, t);
+          if (on == off && scan_sod == on) cov_on_eq_off++;
+          in_window = window(on, off, scan_sod);
           if (m_on[n][28:25] == INFO_TIMED) begin
-            act = inw;
+            active = in_window;
             m_state[n] = '0;
           end else if (!m_state[n][31]) begin
-            if (inw) begin
-              eo = eff_off_of(on, off, m_fp);
-              m_state[n] = {1'b1, 14'd0, 17'(eo)};
-              act = window(on, eo, t);
+            if (in_window) begin
+              eff_off = eff_off_of(on, off, m_fp);
+              m_state[n] = {1'b1, 14'd0, 17'(eff_off)};
+              active = window(on, eff_off, scan_sod);
               n_latches++;
             end
           end else begin
-            if (inw) act = window(on, int'(m_state[n][16:0]), t);
+            if (in_window) active = window(on, int'(m_state[n][16:0]), scan_sod);
             else m_state[n] = '0;
           end
-          if (act) vec[dev] = 1'b1;
+          if (active) vec[dev] = 1'b1;
         end
       end
     end
     m_vec = vec;
-    m_vec_valid = v;
+    m_vec_valid = time_ok;
     n_model_scans++;
   endtask
 
   // Output unit (units chapter): mode, schedule enable, time and vector valid.
-  function automatic logic [7:0] out_fn(input bit tv);
-    logic [7:0] o;
+  function automatic logic [7:0] out_fn(input bit time_ok);
+    logic [7:0] out_vec;
     for (int i = 0; i < N_OUT; i++) begin
       case (m_mode[2*i+:2])
-        2'd0: o[i] = (m_sched_en && tv && m_vec_valid) ? m_vec[i] : m_safe[i];
-        2'd1: o[i] = 1'b1;
-        default: o[i] = 1'b0;
+        2'd0: out_vec[i] = (m_sched_en && time_ok && m_vec_valid) ? m_vec[i] : m_safe[i];
+        2'd1: out_vec[i] = 1'b1;
+        default: out_vec[i] = 1'b0;
       endcase
     end
-    return o;
+    return out_vec;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Output checks: o_feed_en equals the expected value, and every edge since
-  // the last settle point is the one transition per changed bit, recorded in
-  // the second it belongs to.
+  // the last settle point is the one transition per changed bit, at a
+  // simulation time (from the monitor) inside the window of what drives it:
+  // the scan of the current second, a configuration write or a time loss.
   // ---------------------------------------------------------------------------
-  task automatic settle(input logic [7:0] e, input bit tod_chk);
-    int cnt  [N_OUT];
-    bit lastv[N_OUT];
-    int b;
+  task automatic check_edge_window(input int edge_idx, input int win_kind);
+    longint edge_ps, lo_ps, hi_ps, lag_ps, lag_limit_ps;
+    string what;
+    edge_ps = longint'(u_mon.edge_time[edge_idx]);
+    if (win_kind == WIN_SCAN) begin
+      lag_limit_ps = EDGE_LAG_BASE_PS + longint'(n_tbl_acc_sec) * CORE_CYCLE_PS;
+      lo_ps = longint'(sec_lo_ps) + EDGE_LEAD_MIN_PS;
+      hi_ps = longint'(obs_time) + lag_limit_ps;
+      lag_ps = edge_ps - longint'(obs_time);
+      what = $sformatf(
+          "the scan of second %0d (seen at %0t ps, previous poll from %0t ps, %0d table accesses)",
+          obs_t,
+          obs_time,
+          sec_lo_ps,
+          n_tbl_acc_sec
+      );
+      if (lag_ps > max_edge_lag_ps) max_edge_lag_ps = lag_ps;
+      if (lag_limit_ps > max_edge_lag_limit_ps) max_edge_lag_limit_ps = lag_limit_ps;
+      if (edge_ps - longint'(sec_lo_ps) < min_edge_lead_ps)
+        min_edge_lead_ps = edge_ps - longint'(sec_lo_ps);
+      n_scan_edges++;
+    end else if (win_kind == WIN_BUS) begin
+      lo_ps = longint'(bus_win_lo_ps);
+      hi_ps = longint'($time);
+      what  = "a configuration write";
+    end else begin
+      lo_ps = longint'(lost_win_lo_ps);
+      hi_ps = longint'($time);
+      what  = "the timebase reset";
+    end
+    n_window_checks++;
+    check(edge_ps >= lo_ps && edge_ps <= hi_ps, $sformatf(
+          "o_feed_en[%0d] edge to %0d at %0t ps (monitor second %0d) outside %0t..%0t ps of %s",
+          u_mon.edge_bit[edge_idx],
+          u_mon.edge_val[edge_idx],
+          edge_ps,
+          u_mon.edge_tod[edge_idx],
+          lo_ps,
+          hi_ps,
+          what
+          ));
+  endtask
+
+  task automatic settle(input logic [7:0] expected, input int win_kind);
+    int edge_cnt[N_OUT];
+    bit last_val[N_OUT];
+    int out_bit;
     for (int i = 0; i < N_OUT; i++) begin
-      cnt[i]   = 0;
-      lastv[i] = 0;
+      edge_cnt[i] = 0;
+      last_val[i] = 0;
     end
     for (int k = edge_rd; k < u_mon.n_edges; k++) begin
-      b = u_mon.edge_bit[k];
-      cnt[b]++;
-      lastv[b] = u_mon.edge_val[k];
+      out_bit = u_mon.edge_bit[k];
+      edge_cnt[out_bit]++;
+      last_val[out_bit] = u_mon.edge_val[k];
       n_edges_checked++;
-      if (tod_chk) begin
-        check(u_mon.edge_tod[k] == int'(tb_tod), $sformatf(
-              "o_feed_en[%0d] edge to %0d recorded at second %0d, expected in second %0d",
-              b,
-              u_mon.edge_val[k],
-              u_mon.edge_tod[k],
-              tb_tod
-              ));
-        if (measure_lag && longint'(u_mon.edge_time[k]) - longint'(obs_time) > max_edge_lag_ps)
-          max_edge_lag_ps = longint'(u_mon.edge_time[k]) - longint'(obs_time);
-      end
+      if (win_kind != WIN_NONE) check_edge_window(k, win_kind);
     end
     edge_rd = u_mon.n_edges;
     for (int i = 0; i < N_OUT; i++) begin
-      if (e[i] != exp_settled[i])
-        check(cnt[i] == 1 && lastv[i] == e[i], $sformatf(
+      if (expected[i] != exp_settled[i])
+        check(edge_cnt[i] == 1 && last_val[i] == expected[i], $sformatf(
               "o_feed_en[%0d]: expected one edge to %0d at second %0d, saw %0d edges",
               i,
-              e[i],
+              expected[i],
               tb_tod,
-              cnt[i]
+              edge_cnt[i]
               ));
       else
-        check(cnt[i] == 0, $sformatf(
+        check(edge_cnt[i] == 0, $sformatf(
               "o_feed_en[%0d]: expected no edge at second %0d (stays %0d), saw %0d edges",
               i,
               tb_tod,
-              e[i],
-              cnt[i]
+              expected[i],
+              edge_cnt[i]
               ));
     end
-    check_eq(32'(feed_en), 32'(e), $sformatf(
+    check_eq(32'(feed_en), 32'(expected), $sformatf(
              "o_feed_en at second %0d (valid %0d)", tb_tod, obs_valid));
-    exp_settled = e;
+    exp_settled = expected;
     n_settles++;
     if (u_mon.n_edges > 3000) begin
       u_mon.clear_edges();
@@ -232,64 +306,71 @@ module tb_top_schedule;
     end
   endtask
 
-  // A new time value was read from TIME_NOW.
-  task automatic new_time(input bit v, input int t);
-    if (obs_valid && !v) begin
+  // A new time value was read from TIME_NOW by the poll that started at
+  // poll_start_ps.
+  task automatic new_time(input bit time_ok, input int now_sod);
+    if (obs_valid && !time_ok) begin
       // Time lost: the outputs follow time_valid at once; the caller settled
       // them before the timebase reset.
       wait_core(16);
-      model_scan(0, t);
+      model_scan(0, now_sod);
       exp_pending = out_fn(0);
-      settle(exp_pending, 0);
+      settle(exp_pending, WIN_LOST);
       cov_safe_invalid++;
     end else begin
-      measure_lag = 1;
-      settle(exp_pending, 1);
-      measure_lag = 0;
-      if (v) begin
-        if (set_pending && t == set_target) begin
+      // The edges of the second that ends now.
+      settle(exp_pending, WIN_SCAN);
+      if (time_ok) begin
+        if (set_pending && now_sod == set_target) begin
           set_pending = 0;
           n_time_sets++;
         end else if (!obs_valid) begin
-          fail($sformatf("time became valid at %0d without a time set", t));
-        end else if (t == sod_add(obs_t, 1)) begin
-          if (obs_t == DAY - 1 && t == 0) cov_rollover++;
+          fail($sformatf("time became valid at %0d without a time set", now_sod));
+        end else if (now_sod == sod_add(obs_t, 1)) begin
+          if (obs_t == DAY - 1 && now_sod == 0) cov_rollover++;
           n_seconds++;
         end else begin
           fail($sformatf(
                "time jumped from %0d to %0d (set pending %0d to %0d)",
                obs_t,
-               t,
+               now_sod,
                set_pending,
                set_target
                ));
         end
       end
-      tb_tod = 17'(t);
-      model_scan(v, t);
-      exp_pending = out_fn(v);
+      tb_tod = 17'(now_sod);
+      model_scan(time_ok, now_sod);
+      exp_pending = out_fn(time_ok);
     end
-    obs_valid = v;
-    obs_t = t;
+    obs_valid = time_ok;
+    obs_t = now_sod;
     obs_time = $time;
+    // The previous poll returned the old value: the core did not have the
+    // new one before that poll started.
+    sec_lo_ps = last_poll_start_ps;
+    n_tbl_acc_sec = 0;
   endtask
 
   task automatic observe();
-    bit v;
-    int t;
+    bit time_ok;
+    int now_sod;
     logic [31:0] raw;
-    read_time(v, t, raw);
+    longint unsigned poll_start_ps;
+    poll_start_ps = $time;
+    read_time(time_ok, now_sod, raw);
     n_polls++;
-    if (v != obs_valid || t != obs_t) new_time(v, t);
+    if (time_ok != obs_valid || now_sod != obs_t) new_time(time_ok, now_sod);
+    last_poll_start_ps = poll_start_ps;
   endtask
 
   task automatic run_until(input int target);
-    int n;
-    n = 0;
+    int n_tries;
+    n_tries = 0;
     while (!(obs_valid && obs_t == target)) begin
       observe();
-      n++;
-      if (n > 200000) fail($sformatf("time did not reach %0d (now %0d)", target, obs_t));
+      n_tries++;
+      if (n_tries > 200000) fail($sformatf("time did not reach %0d (now %0d)", target, obs_t));
     end
   endtask
 
@@ -300,18 +381,18 @@ module tb_top_schedule;
   // Wait until the current second's scan is over and enough of the second
   // is left for a few bus operations.
   task automatic mid_second();
-    int n;
-    n = 0;
+    int n_tries;
+    n_tries = 0;
     forever begin
       observe();
       if ($time - obs_time >= MID_LO_PS && $time - obs_time <= MID_HI_PS) break;
-      n++;
-      if (n > 200000) fail("mid_second: no usable point in the second");
+      n_tries++;
+      if (n_tries > 200000) fail("mid_second: no usable point in the second");
     end
   endtask
 
   task automatic settle_now();
-    settle(exp_pending, 1);
+    settle(exp_pending, WIN_SCAN);
     check(time_valid_out == obs_valid, $sformatf(
           "o_time_valid %0d, TIME_NOW valid %0d", time_valid_out, obs_valid));
     check(safe_active_out == 1'b1, "o_safe_active = 0 with no samples streamed");
@@ -320,58 +401,62 @@ module tb_top_schedule;
   // ---------------------------------------------------------------------------
   // Bus operations that the model follows
   // ---------------------------------------------------------------------------
-  task automatic tbl_write(input int n, input int word, input logic [31:0] w);
-    wr(tbl_addr(n, word), w);
-    if (word == 0) m_on[n] = w;
-    else m_off[n] = w;
-    m_state[n] = '0;
+  task automatic tbl_write(input int entry, input int word, input logic [31:0] data);
+    wr(tbl_addr(entry, word), data);
+    n_tbl_acc_sec++;
+    if (word == 0) m_on[entry] = data;
+    else m_off[entry] = data;
+    m_state[entry] = '0;
   endtask
 
-  task automatic put_entry(input int n, input logic [31:0] on_w, input logic [31:0] off_w);
-    tbl_write(n, 0, on_w);
-    tbl_write(n, 1, off_w);
+  task automatic put_entry(input int entry, input logic [31:0] on_w, input logic [31:0] off_w);
+    tbl_write(entry, 0, on_w);
+    tbl_write(entry, 1, off_w);
   endtask
 
-  task automatic put_simple(input int n, input int info, input int dev, input int on,
+  task automatic put_simple(input int entry, input int info, input int dev, input int on,
                             input int off);
-    put_entry(n, entry_word(info, 0, dev, on), entry_word(info, 1, dev, off));
+    put_entry(entry, entry_word(info, 0, dev, on), entry_word(info, 1, dev, off));
   endtask
 
   task automatic cfg_write(input logic [12:0] addr, input logic [31:0] data);
     settle_now();
+    bus_win_lo_ps = $time;
     wr(addr, data);
     if (addr == REG_OUT_MODE) m_mode = data[15:0];
     else if (addr == REG_OUT_SAFE) m_safe = data[7:0];
     else if (addr == REG_CTRL) m_sched_en = data[0];
     wait_core(8);
     exp_pending = out_fn(obs_valid);
-    settle(exp_pending, 1);
+    settle(exp_pending, WIN_BUS);
     cov_modes++;
   endtask
 
   task automatic set_safe_feed(input int value);
     int stored;
-    logic [31:0] d;
+    logic [31:0] rdata;
     wr(REG_SAFE_FEED, 32'(value));
     stored = (value > 32768) ? 32768 : value;
     m_fp   = stored;
-    rd(REG_SAFE_FEED, d);
-    check_eq(d, 32'(stored), $sformatf("SAFE_FEED after writing %0d", value));
-    rd(REG_FP_IN_USE, d);
-    check_eq(d, {15'd0, 1'b1, 16'(stored)}, "FP_IN_USE (no samples: SAFE_FEED, safe_active 1)");
+    rd(REG_SAFE_FEED, rdata);
+    check_eq(rdata, 32'(stored), $sformatf("SAFE_FEED after writing %0d", value));
+    rd(REG_FP_IN_USE, rdata);
+    check_eq(rdata, {15'd0, 1'b1, 16'(stored)}, "FP_IN_USE (no samples: SAFE_FEED, safe_active 1)");
   endtask
 
-  task automatic check_state(input int n, input string msg);
-    logic [31:0] d;
-    rd(tbl_addr(n, 2), d);
+  task automatic check_state(input int entry, input string msg);
+    logic [31:0] state_word;
+    rd(tbl_addr(entry, 2), state_word);
+    n_tbl_acc_sec++;
     n_state_checks++;
-    check_eq(d, m_state[n], $sformatf("%s: STATE of entry %0d at second %0d", msg, n, obs_t));
+    check_eq(state_word, m_state[entry], $sformatf(
+             "%s: STATE of entry %0d at second %0d", msg, entry, obs_t));
   endtask
 
   task automatic check_out_state();
-    logic [31:0] d;
-    rd(REG_OUT_STATE, d);
-    check_eq(d, {15'd0, m_vec_valid, m_vec, exp_pending}, $sformatf(
+    logic [31:0] out_state;
+    rd(REG_OUT_STATE, out_state);
+    check_eq(out_state, {15'd0, m_vec_valid, m_vec, exp_pending}, $sformatf(
              "OUT_STATE at second %0d (valid %0d)", obs_t, obs_valid));
   endtask
 
@@ -397,59 +482,61 @@ module tb_top_schedule;
   int cnt_skip  [N_SKIP];
   int cnt_scans;
   task automatic read_counters();
-    logic [31:0] d;
+    logic [31:0] rdata;
     for (int r = 0; r < N_SKIP; r++) begin
-      rd(REG_SKIP_CNT0 + 13'(4 * r), d);
-      cnt_skip[r] = int'(d);
+      rd(REG_SKIP_CNT0 + 13'(4 * r), rdata);
+      cnt_skip[r] = int'(rdata);
     end
-    rd(REG_SCAN_CNT, d);
-    cnt_scans = int'(d);
+    rd(REG_SCAN_CNT, rdata);
+    cnt_scans = int'(rdata);
   endtask
 
   task automatic check_scan_idle(input string msg);
-    logic [31:0] st;
-    rd(REG_STATUS, st);
-    check(!st[ST_SCAN_BUSY], $sformatf("%s: STATUS.SCAN_BUSY set in the middle of a second", msg));
+    logic [31:0] status;
+    rd(REG_STATUS, status);
+    check(!status[ST_SCAN_BUSY], $sformatf("%s: STATUS.SCAN_BUSY set in the middle of a second", msg
+          ));
   endtask
 
   // ---------------------------------------------------------------------------
   // Durations: the model's vectors against the specification's formula
   // ---------------------------------------------------------------------------
   task automatic load_durations();
-    int fd, r, a, b, c, d;
+    int fd, n_read, f_on, f_off, f_fp, f_eff_off;
     string line;
     fd = $fopen("tests/cases/durations.txt", "r");
     if (fd == 0) fail("cannot open tests/cases/durations.txt (the model's vectors)");
     while (!$feof(
         fd
     )) begin
-      line = "";
-      r = $fgets(line, fd);
-      if (r > 0) begin
-        r = $sscanf(line, "%d %d %d %d", a, b, c, d);
-        if (r == 4 && n_dur_file < 2048) begin
-          dur_on[n_dur_file]  = a;
-          dur_off[n_dur_file] = b;
-          dur_fp[n_dur_file]  = c;
-          dur_eo[n_dur_file]  = d;
+      line   = "";
+      n_read = $fgets(line, fd);
+      if (n_read > 0) begin
+        n_read = $sscanf(line, "%d %d %d %d", f_on, f_off, f_fp, f_eff_off);
+        if (n_read == 4 && n_dur_file < 2048) begin
+          dur_on[n_dur_file]  = f_on;
+          dur_off[n_dur_file] = f_off;
+          dur_fp[n_dur_file]  = f_fp;
+          dur_eo[n_dur_file]  = f_eff_off;
           n_dur_file++;
         end
       end
     end
     $fclose(fd);
     if (n_dur_file < 100) fail($sformatf("durations.txt holds %0d cases", n_dur_file));
+    // The testbench's formula against the NumPy model's vectors.
     for (int k = 0; k < n_dur_file; k++)
-      check(eff_off_of(dur_on[k], dur_off[k], dur_fp[k]) == dur_eo[k], $sformatf(
-            "durations.txt line %0d: on %0d off %0d fp %0d: file %0d, formula %0d",
-            k,
-            dur_on[k],
-            dur_off[k],
-            dur_fp[k],
-            dur_eo[k],
-            eff_off_of(
-                dur_on[k], dur_off[k], dur_fp[k]
-            )
-            ));
+      model_check(eff_off_of(dur_on[k], dur_off[k], dur_fp[k]) == dur_eo[k], $sformatf(
+                  "durations.txt line %0d: on %0d off %0d fp %0d: file %0d, formula %0d",
+                  k,
+                  dur_on[k],
+                  dur_off[k],
+                  dur_fp[k],
+                  dur_eo[k],
+                  eff_off_of(
+                      dur_on[k], dur_off[k], dur_fp[k]
+                  )
+                  ));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -459,7 +546,7 @@ module tb_top_schedule;
   task automatic phase_invalid_time();
     observe();
     check(!obs_valid, "TIME_NOW valid before any time set");
-    settle(out_fn(0), 0);
+    settle(out_fn(0), WIN_NONE);  // since power-on: no window
     check_out_state();
     cfg_write(REG_OUT_SAFE, 32'h0000_00A5);
     cfg_write(REG_CTRL, 32'h1);
@@ -476,7 +563,7 @@ module tb_top_schedule;
   task automatic phase_timed();
     logic [31:0] w_on, w_off;
     int skip_a[N_SKIP], skip_b[N_SKIP], scans_a, scans_b, per_scan[N_SKIP];
-    logic [31:0] irq;
+    logic [31:0] irq_status;
     for (int k = 0; k < N_OUT; k++) put_simple(k, 1, k, T0 + 1 + k, T0 + 5 + k);
     put_simple(8, 1, 3, T0 + 6, T0 + 10);  // overlaps entry 3: OR
     put_simple(9, 1, 3, T0 + 10, T0 + 12);  // adjacent: no edge at T0+10
@@ -542,8 +629,8 @@ module tb_top_schedule;
     check(scans_b - scans_a == 20, $sformatf(
           "SCAN_CNT advanced by %0d over 20 seconds", scans_b - scans_a));
     for (int r = 0; r < N_SKIP; r++) begin
-      check(per_scan[r] == m_skip_scan[r], "test error: table changed during the count");
-      check(per_scan[r] > 0, $sformatf("test error: no entry for skip reason %0d", r));
+      model_check(per_scan[r] == m_skip_scan[r], "table changed during the count");
+      model_check(per_scan[r] > 0, $sformatf("no entry for skip reason %0d", r));
       check(skip_b[r] - skip_a[r] == per_scan[r] * (scans_b - scans_a), $sformatf(
             "SKIP_CNT[%0d] advanced by %0d over %0d scans, expected %0d per scan",
             r,
@@ -553,8 +640,8 @@ module tb_top_schedule;
             ));
       cov_skip_dut[r] += skip_b[r] - skip_a[r];
     end
-    rd(REG_IRQ_STATUS, irq);
-    check(irq[IRQ_SKIP], "IRQ_STATUS.SKIP not set after skipped entries");
+    rd(REG_IRQ_STATUS, irq_status);
+    check(irq_status[IRQ_SKIP], "IRQ_STATUS.SKIP not set after skipped entries");
     wr(REG_IRQ_STATUS, 32'(1 << IRQ_SKIP));
     run_until(T0 + 22);
   endtask
@@ -595,7 +682,7 @@ module tb_top_schedule;
     mid_second();
     check_state(50, "fuzzy latch");
     check_state(51, "fuzzy latch");
-    check(m_state[50] == {1'b1, 14'd0, 17'(T1 + 9)}, "model: eff_off of entry 50");
+    model_check(m_state[50] == {1'b1, 14'd0, 17'(T1 + 9)}, "eff_off of entry 50");
     run_until(T1 + 4);
     mid_second();
     // A bus write to the entry clears its latch in the same cycle.
@@ -608,7 +695,7 @@ module tb_top_schedule;
     mid_second();
     check_state(50, "relatched with the new FP");
     check_state(51, "latched FP kept while latched");
-    check(m_state[50] == {1'b1, 14'd0, 17'(T1 + 15)}, "model: relatch of entry 50");
+    model_check(m_state[50] == {1'b1, 14'd0, 17'(T1 + 15)}, "relatch of entry 50");
     run_until(T1 + 16);
     mid_second();
     set_safe_feed(0);
@@ -628,7 +715,7 @@ module tb_top_schedule;
   // Effective off time of cases from the model's vectors, read from STATE.
   task automatic phase_durations();
     int pick[16];
-    int n_pick, k, on, off, fp;
+    int n_pick, case_idx, on, off, fp;
     n_pick = 0;
     for (int i = 0; i < 10; i++) begin
       pick[n_pick] = (i * 97 + 21) % n_dur_file;
@@ -639,10 +726,10 @@ module tb_top_schedule;
       n_pick++;
     end
     for (int i = 0; i < n_pick; i++) begin
-      k   = pick[i];
-      on  = dur_on[k];
-      off = dur_off[k];
-      fp  = dur_fp[k];
+      case_idx = pick[i];
+      on = dur_on[case_idx];
+      off = dur_off[case_idx];
+      fp = dur_fp[case_idx];
       mid_second();
       if (on == obs_t || on == sod_add(obs_t, 1)) begin
         set_time_cmd(sod_add(on, 1000));
@@ -654,9 +741,10 @@ module tb_top_schedule;
       set_time_cmd(on);
       run_until(on);
       mid_second();
-      check_state(100, $sformatf("durations.txt case %0d (on %0d off %0d fp %0d)", k, on, off, fp));
-      check(m_state[100] == ((on == off) ? 32'd0 : {1'b1, 14'd0, 17'(dur_eo[k])}), $sformatf(
-            "model state vs durations.txt case %0d", k));
+      check_state(100, $sformatf(
+                  "durations.txt case %0d (on %0d off %0d fp %0d)", case_idx, on, off, fp));
+      model_check(m_state[100] == ((on == off) ? 32'd0 : {1'b1, 14'd0, 17'(dur_eo[case_idx])}),
+                  $sformatf("state vs durations.txt case %0d", case_idx));
       n_dur_dut++;
     end
   endtask
@@ -664,7 +752,7 @@ module tb_top_schedule;
   // Table writes while the scanner runs; timebase reset in an active entry.
   task automatic phase_scan_writes();
     int slots[5];
-    logic [31:0] st0, st1;
+    logic [31:0] status_before, status_after;
     slots[0] = 120;
     slots[1] = 160;
     slots[2] = 200;
@@ -679,10 +767,10 @@ module tb_top_schedule;
     run_until(T2);
     // The opening scan of T2 runs now: new OFF words (dur 16, eff 8); the
     // output at T2 is on with the old and the new words alike.
-    rd(REG_STATUS, st0);
+    rd(REG_STATUS, status_before);
     for (int i = 0; i < 5; i++) tbl_write(slots[i], 1, entry_word(2, 1, 2 + i, T2 + 16));
-    rd(REG_STATUS, st1);
-    if (st0[ST_SCAN_BUSY] && st1[ST_SCAN_BUSY]) cov_wr_in_scan++;
+    rd(REG_STATUS, status_after);
+    if (status_before[ST_SCAN_BUSY] && status_after[ST_SCAN_BUSY]) cov_wr_in_scan++;
     run_until(T2 + 1);
     mid_second();
     for (int i = 0; i < 5; i++) check_state(slots[i], "relatch after a write during the scan");
@@ -691,12 +779,12 @@ module tb_top_schedule;
     set_safe_feed(32768);
     run_until(T2 + 4);
     // During the T2+4 scan: rewrite a latched entry and add two timed ones.
-    rd(REG_STATUS, st0);
+    rd(REG_STATUS, status_before);
     tbl_write(250, 0, m_on[250]);
     put_simple(60, 1, 0, T2 + 6, T2 + 9);
     put_simple(61, 1, 1, T2 + 6, T2 + 9);
-    rd(REG_STATUS, st1);
-    if (st0[ST_SCAN_BUSY] && st1[ST_SCAN_BUSY]) cov_wr_in_scan++;
+    rd(REG_STATUS, status_after);
+    if (status_before[ST_SCAN_BUSY] && status_after[ST_SCAN_BUSY]) cov_wr_in_scan++;
     run_until(T2 + 5);
     mid_second();
     for (int i = 0; i < 5; i++) check_state(slots[i], "latches after a rewrite during the scan");
@@ -707,35 +795,37 @@ module tb_top_schedule;
   endtask
 
   task automatic timebase_reset_check(input int resume_at);
-    logic [31:0] d;
-    int n;
+    logic [31:0] rdata;
+    int n_tries;
     mid_second();
     settle_now();
+    lost_win_lo_ps = $time;
     tb_rst_n = 1'b0;
     wait_ns(300);
     tb_rst_n = 1'b1;
-    n = 0;
+    n_tries  = 0;
     while (obs_valid) begin
       observe();
-      n++;
-      if (n > 10000) fail("time stayed valid after a timebase reset");
+      n_tries++;
+      if (n_tries > 10000) fail("time stayed valid after a timebase reset");
     end
     check(feed_en == out_fn(0), $sformatf(
           "o_feed_en %b at invalid time, safe levels %b", feed_en, m_safe));
-    rd(REG_IRQ_STATUS, d);
-    check(d[IRQ_TIME_LOST], "IRQ_STATUS.TIME_LOST not set after a timebase reset");
+    rd(REG_IRQ_STATUS, rdata);
+    check(rdata[IRQ_TIME_LOST], "IRQ_STATUS.TIME_LOST not set after a timebase reset");
     wr(REG_IRQ_STATUS, 32'(1 << IRQ_TIME_LOST));
     wait_ns(2000);
     observe();
     settle_now();
     check_out_state();
     // No scan while the time stays invalid: read the whole table.
-    for (int e = 0; e < NE; e++) begin
-      check_state(e, "after time lost");
-      rd(tbl_addr(e, 0), d);
-      check_eq(d, m_on[e], $sformatf("ON word of entry %0d", e));
-      rd(tbl_addr(e, 1), d);
-      check_eq(d, m_off[e], $sformatf("OFF word of entry %0d", e));
+    for (int entry = 0; entry < N_ENTRIES; entry++) begin
+      check_state(entry, "after time lost");
+      rd(tbl_addr(entry, 0), rdata);
+      check_eq(rdata, m_on[entry], $sformatf("ON word of entry %0d", entry));
+      rd(tbl_addr(entry, 1), rdata);
+      check_eq(rdata, m_off[entry], $sformatf("OFF word of entry %0d", entry));
+      n_tbl_acc_sec += 2;
     end
     observe();
     settle_now();
@@ -752,7 +842,7 @@ module tb_top_schedule;
   // back. Such a STATE write must be cancelled: every entry latches from its
   // new words (on the next scan at the latest), whichever way the race went.
   task automatic phase_race();
-    logic [31:0] st0, st1;
+    logic [31:0] status_before, status_after;
     mid_second();
     set_safe_feed(16384);
     for (int k = 0; k < RACE_N; k++) begin
@@ -762,11 +852,11 @@ module tb_top_schedule;
     set_time_cmd(T3 - 2);
     run_until(T3 - 2);
     run_until(T3);
-    rd(REG_STATUS, st0);
+    rd(REG_STATUS, status_before);
     for (int k = 0; k < RACE_N; k++)
       tbl_write(RACE_FIRST + k, 1, entry_word(2, 1, 7, T3 + 16));  // dur 16: eff 8
-    rd(REG_STATUS, st1);
-    if (st0[ST_SCAN_BUSY]) cov_wr_in_scan++;
+    rd(REG_STATUS, status_after);
+    if (status_before[ST_SCAN_BUSY]) cov_wr_in_scan++;
     for (int s = 0; s < 3; s++) begin
       run_until(T3 + 1 + s);
       mid_second();
@@ -784,7 +874,7 @@ module tb_top_schedule;
 
   // Random entries and random mid-second changes on the fixed seed.
   task automatic random_entry(input int base, output logic [31:0] on_w, output logic [31:0] off_w);
-    int kind, info, dev, on, dur, m;
+    int kind, info, dev, on, dur, mutation;
     kind = int'(rnd(100));
     info = (rnd(2) == 0) ? 1 : 2;
     dev = int'(rnd(N_OUT));
@@ -796,8 +886,8 @@ module tb_top_schedule;
       on_w  = '0;
       off_w = '0;
     end else if (kind >= 75) begin
-      m = int'(rnd(9));
-      case (m)
+      mutation = int'(rnd(9));
+      case (mutation)
         0: off_w[28:25] = 4'((info == 1) ? 2 : 1);
         1: begin
           on_w[28:25]  = 4'(3 + rnd(13));
@@ -823,52 +913,52 @@ module tb_top_schedule;
   int n_rand_entries = 0;
   int n_rand_edges = 0;
   task automatic phase_random();
-    int tr, n, e, edges0;
+    int rand_base, out_idx, entry, edges_before;
     logic [31:0] on_w, off_w;
-    edges0 = n_edges_checked;
-    tr = (rnd(3) == 0) ? DAY - 25 : 3600 + int'(rnd(70000));
+    edges_before = n_edges_checked;
+    rand_base = (rnd(3) == 0) ? DAY - 25 : 3600 + int'(rnd(70000));
     mid_second();
     for (int k = 0; k < 40; k++) begin
-      random_entry(tr, on_w, off_w);
-      put_entry(int'(rnd(NE)), on_w, off_w);
+      random_entry(rand_base, on_w, off_w);
+      put_entry(int'(rnd(N_ENTRIES)), on_w, off_w);
       n_rand_entries++;
       if (k % 8 == 7) mid_second();
     end
     mid_second();
-    set_time_cmd(sod_add(tr, -2));
-    run_until(sod_add(tr, -2));
+    set_time_cmd(sod_add(rand_base, -2));
+    run_until(sod_add(rand_base, -2));
     for (int s = 0; s < 50; s++) begin
       run_seconds(1);
       mid_second();
       for (int k = 0; k < 2; k++) begin
-        e = int'(rnd(NE));
-        check_state(e, "random");
+        entry = int'(rnd(N_ENTRIES));
+        check_state(entry, "random");
       end
       if (rnd(4) == 0) set_safe_feed(int'(rnd(40000)));
       if (rnd(3) == 0) begin
         random_entry(sod_add(obs_t, -5), on_w, off_w);
-        put_entry(int'(rnd(NE)), on_w, off_w);
+        put_entry(int'(rnd(N_ENTRIES)), on_w, off_w);
         n_rand_entries++;
       end
       if (rnd(8) == 0) begin
-        n = int'(rnd(N_OUT));
-        cfg_write(REG_OUT_MODE, 32'(m_mode) ^ (32'(1 + rnd(3)) << (2 * n)));
+        out_idx = int'(rnd(N_OUT));
+        cfg_write(REG_OUT_MODE, 32'(m_mode) ^ (32'(1 + rnd(3)) << (2 * out_idx)));
       end
       if (rnd(10) == 0) check_out_state();
     end
     cfg_write(REG_OUT_MODE, 32'h0);
-    n_rand_edges = n_edges_checked - edges0;
+    n_rand_edges = n_edges_checked - edges_before;
   endtask
 
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
-    logic [31:0] d;
+    logic [31:0] rdata;
     u_clk.watchdog_limit = 1_000_000;  // 2.5 ms; the test needs about 0.8 ms
     rng_state = 32'h5C4E_D011 ^ (32'(seed) * 32'h0100_0193 + 32'h17);
     if (rng_state == 0) rng_state = 1;
-    for (int n = 0; n < NE; n++) begin
+    for (int n = 0; n < N_ENTRIES; n++) begin
       m_on[n] = '0;
       m_off[n] = '0;
       m_state[n] = '0;
@@ -891,8 +981,13 @@ module tb_top_schedule;
     mid_second();
     settle_now();
     check_out_state();
-    rd(REG_OVERRUN_CNT, d);
-    check_eq(d, 32'd0, "OVERRUN_CNT with divisor 200 and light bus traffic");
+    rd(REG_OVERRUN_CNT, rdata);
+    check_eq(rdata, 32'd0, "OVERRUN_CNT with divisor 200 and light bus traffic");
+    // Every scan-driven edge was checked against its own limit; the largest
+    // lag also stays within the largest limit that applied.
+    check(n_scan_edges > 0, "no scan-driven o_feed_en edge to time");
+    check(max_edge_lag_ps <= max_edge_lag_limit_ps, $sformatf(
+          "max edge lag %0d ps above the limit %0d ps", max_edge_lag_ps, max_edge_lag_limit_ps));
 
     $display(
         "top_schedule: divisor %0d, seconds ticked %0d, time sets %0d, model scans %0d, polls %0d",
@@ -904,7 +999,14 @@ module tb_top_schedule;
              n_dur_dut);
     $display("top_schedule: random phase: %0d entries written, %0d o_feed_en edges",
              n_rand_entries, n_rand_edges);
-    $display("top_schedule: max edge lag after the second was seen %0d ns", max_edge_lag_ps / 1000);
+    $display("top_schedule: %0d edge time-window checks, %0d of them on scan-driven edges",
+             n_window_checks, n_scan_edges);
+    $display(
+        "FIGURE sched_edge_lag_max_ps=%0d limit=%0d (limit without table traffic %0d: 200 ns + (SCAN_CYCLES_MAX %0d + %0d) core cycles)",
+        max_edge_lag_ps, max_edge_lag_limit_ps, EDGE_LAG_BASE_PS, SCAN_CYCLES_MAX, OUT_REG_CYCLES);
+    $display(
+        "FIGURE sched_edge_lead_min_ps=%0d floor=%0d (after the start of the last poll of the previous second)",
+        min_edge_lead_ps, EDGE_LEAD_MIN_PS);
     $display("cover: rollover_23:59:59_to_00:00:00=%0d", cov_rollover);
     $display("cover: entry_on_eq_off=%0d", cov_on_eq_off);
     for (int r = 0; r < N_SKIP; r++)
@@ -917,7 +1019,8 @@ module tb_top_schedule;
     for (int r = 0; r < N_SKIP; r++)
     if (cov_skip_dut[r] == 0) fail($sformatf("cover: skip reason %0d not counted", r));
     if (cov_wr_in_scan == 0) fail("cover: no table write seen during a scan");
-    $display("PASS top_schedule (seed %0d, %0d checks)", seed, n_checks);
+    $display("PASS top_schedule (seed %0d, %0d design checks, %0d testbench-model checks)", seed,
+             n_checks, n_model_checks);
     $finish;
   end
 endmodule
