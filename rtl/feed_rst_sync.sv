@@ -83,6 +83,9 @@ module feed_rst_sync #(
       chk_armed_r    <= 1'b1;
       chk_high_cnt_r <= '0;
     end else begin
+      // Explicit hold: without it Yosys reads the flag as a constant 0 and
+      // the checks below would never run in a formal proof.
+      chk_armed_r <= chk_armed_r;
       if (chk_armed_r) begin
         if (rst_n_r === 1'b1) begin
           assert (rst_n_nxt && released)

@@ -1,0 +1,23 @@
+# feed_cdc_fifo: reachability of full, of a read, and of reads after a reset
+# in operation of each side (cover), in the environment of cdc_fifo.sby. Run
+# from the repository root (make formal): the file paths below are relative
+# to it.
+[options]
+mode cover
+depth 120
+multiclock on
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --no-synthesis-define -DFORMAL --top fv_cdc_fifo feed_pkg.sv feed_sync_bit.sv feed_regfile_2p.sv feed_cdc_fifo.sv fv_domain_reset.sv fv_cdc_fifo.sv
+prep -top fv_cdc_fifo
+
+[files]
+rtl/feed_pkg.sv
+rtl/feed_sync_bit.sv
+rtl/feed_regfile_2p.sv
+rtl/feed_cdc_fifo.sv
+flow/formal/fv_domain_reset.sv
+flow/formal/fv_cdc_fifo.sv

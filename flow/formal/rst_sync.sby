@@ -1,0 +1,18 @@
+# feed_rst_sync: its immediate assertions, unbounded (abc pdr), asynchronous
+# raw reset (multiclock). Run from the repository root (make formal): the
+# file paths below are relative to it.
+[options]
+mode prove
+multiclock on
+
+[engines]
+abc pdr
+
+[script]
+read_slang --no-synthesis-define -DFORMAL --top fv_rst_sync feed_pkg.sv feed_rst_sync.sv fv_rst_sync.sv
+prep -top fv_rst_sync
+
+[files]
+rtl/feed_pkg.sv
+rtl/feed_rst_sync.sv
+flow/formal/fv_rst_sync.sv
