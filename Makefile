@@ -10,7 +10,7 @@ FLOW_HOME ?= /opt/orfs/flow
 RTL_LIST := rtl/feed_ctrl.f
 RTL := $(shell cat $(RTL_LIST))
 MODULES := $(filter-out feed_pkg,$(basename $(notdir $(RTL))))
-TB_SV := $(sort $(wildcard tests/bfm/*.sv tests/bfm/*.svh tests/unit/*/*.sv tests/top/*/*.sv))
+TB_SV := $(sort $(wildcard tests/bfm/*.sv tests/bfm/*.svh tests/unit/*/*.sv tests/top/*/*.sv tests/gls/*.sv flow/formal/*.sv))
 TB_INC := $(wildcard tests/bfm/*.svh)
 RAM_MODEL := $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x32.sv
 
@@ -25,7 +25,7 @@ VL_FLAGS := --binary --timing --assert -DFEED_SVA -Wno-fatal -Wno-lint -Wno-styl
   --x-initial unique --x-assign unique -O1 --build-jobs $(VL_BUILD_JOBS) -CFLAGS -O1
 IV_FLAGS := -g2012
 
-.PHONY: all lint test elab cases pnr clean $(addprefix test-,$(TESTS))
+.PHONY: all lint test elab formal coverage cases pnr pnr-gls clean $(addprefix test-,$(TESTS))
 all: lint test elab
 
 # --- lint ------------------------------------------------------------------
@@ -149,6 +149,74 @@ test:
 	  || { echo "FAIL  tests/cases differ from gen_cases.py (make cases), see $(MODEL_DIR)/cases.diff"; st=1; }; \
 	tests/check_log $(BUILD) "$(SEEDS)" $(TESTS) || st=1; exit $$st
 
+# --- formal ------------------------------------------------------------------
+# SymbiYosys, one run per flow/formal/<name>.sby (proofs and their cover runs),
+# each in $(BUILD)/formal/<name> with its log in $(BUILD)/formal/<name>.log.
+# Every run goes to its end; the target fails unless every run reports PASS
+# (a failed, undecided or timed-out proof, a cover not reached, or a missing
+# tool is a failure).
+FORMAL_RUNS := $(sort $(basename $(notdir $(wildcard flow/formal/*.sby))))
+formal:
+	@for t in sby yosys yosys-abc yices-smt2; do command -v $$t >/dev/null \
+	  || { echo "formal: FAIL, $$t not found"; exit 1; }; done
+	@test -n "$(FORMAL_RUNS)" || { echo "formal: FAIL, no .sby in flow/formal"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@fail=""; for run in $(FORMAL_RUNS); do \
+	  start=$$SECONDS; dir=$(BUILD)/formal/$$run; \
+	  TMPDIR=/tmp sby -f -d $$dir flow/formal/$$run.sby > $$dir.log 2>&1; rc=$$?; \
+	  if [ $$rc = 0 ] && [ -f $$dir/PASS ]; then res=PASS; \
+	  else res="FAIL ($$(cat $$dir/status 2>/dev/null || echo 'no status'), see $$dir.log)"; \
+	    fail="$$fail $$run"; fi; \
+	  echo "formal: $$run $$res, $$((SECONDS - start)) s"; \
+	done; \
+	if [ -n "$$fail" ]; then echo "formal: FAIL:$$fail"; exit 1; fi; echo "formal: passed"
+
+# --- coverage (release sign-off) --------------------------------------------
+# Verilator line and branch coverage of the RTL over every test (Verilator,
+# seed 1). Each test is built with --coverage-line in $(BUILD)/cov/<test>/
+# (Verilator's line coverage also writes a branch point for each if/else arm
+# and each ?: arm; case items and blocks are line points). The testbench
+# sources and Verilator's std package are not instrumented (coverage_off in
+# a generated .vlt). The runs are merged into merged.dat and annotated into
+# annotated/; the summary merges each point over tests and instances by its
+# source position (tests/coverage_summary), per file and in total, and lists
+# the missed ones in uncovered.txt. A run that
+# did not pass, missing data or a total under COV_TARGET fails. No
+# exclusions yet.
+COV_DIR := $(BUILD)/cov
+COV_TARGET := 90
+
+define COV_RULES
+$(COV_DIR)/$(1)/obj/Vtb_$(1): $(RTL) $(call test_src,$(1)) $(TB_INC) $(RTL_LIST) $(call test_dir,$(1))/files.f
+	@mkdir -p $(COV_DIR)/$(1); echo "build: verilator --coverage-line $(1)"
+	@printf '`verilator_config\ncoverage_off -file "*tests/*"\ncoverage_off -file "*verilated_std.sv"\n' > $(COV_DIR)/$(1)/tb_off.vlt
+	@verilator $(VL_FLAGS) --coverage-line --Mdir $(COV_DIR)/$(1)/obj --top-module tb_$(1) \
+	  -Itests/bfm $(COV_DIR)/$(1)/tb_off.vlt $(RTL) $(call test_src,$(1)) \
+	  > $(COV_DIR)/$(1)/build.log 2>&1 || { tail -30 $(COV_DIR)/$(1)/build.log; exit 1; }
+
+cov-run-$(1): $(COV_DIR)/$(1)/obj/Vtb_$(1)
+	@timeout 600 $$< +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
+	  +verilator+coverage+file+$(COV_DIR)/$(1)/coverage.dat > $(COV_DIR)/$(1)/seed1.log 2>&1; \
+	echo $$$$? > $(COV_DIR)/$(1)/seed1.rc
+endef
+$(foreach t,$(TESTS),$(eval $(call COV_RULES,$(t))))
+
+.PHONY: coverage $(addprefix cov-run-,$(TESTS))
+coverage:
+	@command -v verilator_coverage >/dev/null || { echo "coverage: FAIL, verilator_coverage not found"; exit 1; }
+	@rm -rf $(COV_DIR)/annotated $(COV_DIR)/merged.dat $(foreach t,$(TESTS),$(COV_DIR)/$(t)/coverage.dat $(COV_DIR)/$(t)/seed1.*)
+	@$(MAKE) --no-print-directory -k $(addprefix cov-run-,$(TESTS)) || true
+	@st=0; dats=""; for t in $(TESTS); do d=$(COV_DIR)/$$t; \
+	  if [ "$$(cat $$d/seed1.rc 2>/dev/null)" = 0 ] && [ -f $$d/coverage.dat ] && grep -q '^PASS' $$d/seed1.log \
+	    && ! grep -q -E '^(FAIL|%Error|ERROR)' $$d/seed1.log; then dats="$$dats $$d/coverage.dat"; \
+	  else echo "coverage: FAIL, $$t did not pass or wrote no data, see $$d/"; st=1; fi; done; \
+	[ -n "$$dats" ] && verilator_coverage --write $(COV_DIR)/merged.dat $$dats \
+	  && verilator_coverage --annotate $(COV_DIR)/annotated --annotate-all $(COV_DIR)/merged.dat \
+	    > $(COV_DIR)/annotate.log || { echo "coverage: FAIL, no merged data"; exit 1; }; \
+	tests/coverage_summary $(COV_DIR)/merged.dat $(COV_DIR)/uncovered.txt $(COV_TARGET) || st=1; \
+	echo "coverage: merged $(COV_DIR)/merged.dat, annotated sources in $(COV_DIR)/annotated"; \
+	[ $$st = 0 ] && echo "coverage: passed" || { echo "coverage: FAIL"; exit 1; }
+
 # --- pnr (release only, outside CI) ------------------------------------------
 # The stock OpenROAD flow on ASAP7 with flow/config.mk, in $(BUILD)/pnr.
 # PNR_STEP stops it at one of the flow's steps (synth, floorplan, place, cts,
@@ -159,6 +227,54 @@ pnr:
 	@mkdir -p $(BUILD)/pnr
 	cd $(BUILD)/pnr && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
 	  DESIGN_CONFIG=$(CURDIR)/flow/config.mk NUM_CORES=$(shell nproc) $(PNR_STEP)
+
+# --- pnr-gls (release only, after pnr) ----------------------------------------
+# Gate-level simulation of the routed netlist in Icarus, from X: the ASAP7 RVT
+# cell models (empty.v for the physical-only cells) and the simulation model
+# of the fakeram7_256x32 macro in tests/gls. (1) tb_gls_reset: all inputs
+# driven, each reset low for its minimum, then every output known and the
+# enables off, one run per seed; (2) the top-level test GLS_TEST on the
+# netlist (same ports as rtl/feed_ctrl.sv; the test has no hierarchical
+# references into the DUT), first seed only. Logs in $(BUILD)/gls/<run>/.
+GLS_NETLIST ?= $(BUILD)/pnr/results/asap7/feed_ctrl/base/6_final.v
+GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS := $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_RAM_MODEL := tests/gls/fakeram7_256x32_model.sv
+GLS_TEST ?= top_time
+GLS_TIMEOUT ?= 3600
+GLS_DIR := $(BUILD)/gls
+GLS_IV := iverilog $(IV_FLAGS) -Itests/bfm rtl/feed_pkg.sv $(GLS_CELLS) $(GLS_NETLIST)
+
+.PHONY: pnr-gls
+pnr-gls:
+	@test -f $(GLS_NETLIST) || { echo "pnr-gls: FAIL, $(GLS_NETLIST) not found (make pnr)"; exit 1; }
+	@test -f $(GLS_CELL_DIR)/empty.v || { echo "pnr-gls: FAIL, no cell models in $(GLS_CELL_DIR)"; exit 1; }
+	@test -f tests/top/$(GLS_TEST)/files.f || { echo "pnr-gls: FAIL, no test $(GLS_TEST)"; exit 1; }
+	@rm -rf $(GLS_DIR); mkdir -p $(GLS_DIR)/gls_reset $(GLS_DIR)/$(GLS_TEST)
+	@st=0; \
+	run() { log=$(GLS_DIR)/$$1/seed$$3; t0=$$(date +%s); \
+	  timeout $(GLS_TIMEOUT) vvp -n $$2 +seed=$$3 > $$log.log 2>&1; echo $$? > $$log.rc; \
+	  dt=$$(( $$(date +%s) - t0 )); \
+	  if [ "$$(cat $$log.rc)" = 0 ] && grep -q '^PASS' $$log.log \
+	    && ! grep -q -E '^(FAIL|%Error|ERROR)' $$log.log; then \
+	    printf 'PASS  %-16s iv gate-level seed %s, %s s\n' $$1 $$3 $$dt; \
+	  else st=1; printf 'FAIL  %-16s iv gate-level seed %s, %s s, rc %s, %s.log\n' \
+	    $$1 $$3 $$dt "$$(cat $$log.rc)" $$log; \
+	    { grep -E '^(FAIL|%Error|ERROR)' $$log.log || tail -5 $$log.log; } | head -5 | sed 's/^/      /'; fi; \
+	  grep '^FIGURE' $$log.log | sed "s/\$$/ ($$1 iv gate-level seed $$3)/"; }; \
+	echo "build: iverilog gls_reset on $(GLS_NETLIST)"; \
+	if $(GLS_IV) -s tb_gls_reset -o $(GLS_DIR)/gls_reset/sim.vvp $$(cat tests/gls/files.f) \
+	  > $(GLS_DIR)/gls_reset/build.log 2>&1; then \
+	  for s in $(SEEDS); do run gls_reset $(GLS_DIR)/gls_reset/sim.vvp $$s; done; \
+	else st=1; echo "FAIL  gls_reset build, see $(GLS_DIR)/gls_reset/build.log"; \
+	  tail -5 $(GLS_DIR)/gls_reset/build.log; fi; \
+	echo "build: iverilog $(GLS_TEST) on $(GLS_NETLIST)"; \
+	if $(GLS_IV) -s tb_$(GLS_TEST) -o $(GLS_DIR)/$(GLS_TEST)/sim.vvp $(GLS_RAM_MODEL) \
+	  $$(cat tests/top/$(GLS_TEST)/files.f) > $(GLS_DIR)/$(GLS_TEST)/build.log 2>&1; then \
+	  run $(GLS_TEST) $(GLS_DIR)/$(GLS_TEST)/sim.vvp $(firstword $(SEEDS)); \
+	else st=1; echo "FAIL  $(GLS_TEST) build, see $(GLS_DIR)/$(GLS_TEST)/build.log"; \
+	  tail -5 $(GLS_DIR)/$(GLS_TEST)/build.log; fi; \
+	[ $$st = 0 ] && echo "pnr-gls: passed" || { echo "pnr-gls: FAIL"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -8,7 +8,7 @@ module axil_master_bfm #(
     parameter int ADDR_W = 13,
     parameter int TIMEOUT = 20000,
     // Core cycles after the raw reset rises during which the slave is still
-    // in its internal reset (doc/clocks.rst: at least 66) and must not
+    // in its internal reset (clocks chapter: at least 66) and must not
     // present a response.
     parameter int RST_HOLD_CYCLES = 66
 ) (

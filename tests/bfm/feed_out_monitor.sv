@@ -9,7 +9,7 @@ module feed_out_monitor #(
     parameter int N_OUT           = 8,
     parameter int MAX_EDGES       = 4096,
     // Core cycles after the raw reset rises that the internal core reset
-    // still holds (doc/clocks.rst: at least 66).
+    // still holds (clocks chapter: at least 66).
     parameter int RST_HOLD_CYCLES = 66
 ) (
     input logic             i_clk,
@@ -63,7 +63,7 @@ module feed_out_monitor #(
     n_edges = 0;
   endtask
 
-  // Reset values (doc/units.rst: outputs 0 in reset; doc/fuzzy.rst:
+  // Reset values (units chapter: outputs 0 in reset; fuzzy chapter:
   // safe_active resets to 1).
   task automatic check_reset_values(input string when);
     n_rst_checks <= n_rst_checks + 1;

@@ -210,7 +210,7 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Addresses and encodings (registers.rst, schedule.rst)
+  // Addresses and encodings (register map and schedule chapters)
   // ---------------------------------------------------------------------------
   function automatic logic [12:0] sense_addr(input int inp, input logic [4:0] off);
     return 13'(13'h100 + 13'(inp * 32) + 13'(off));

@@ -13,7 +13,7 @@ module tb_top_schedule;
   localparam longint CORE_CYCLE_PS = 2_500;
   // Latest o_feed_en edge driven by the scan of a second, after the poll of
   // TIME_NOW that first returned that second: the time reaches the core at
-  // most 200 ns after the timebase tick (clocks.rst, schedule.rst), the scan
+  // most 200 ns after the timebase tick (clocks and schedule chapters), the scan
   // commits its vector at most SCAN_CYCLES_MAX core cycles after its start,
   // plus one cycle for each bus table access during the scan, and
   // feed_outputs registers it once more. The poll returns after the core has

@@ -36,7 +36,7 @@ macro model and `make pnr`; `FLOW_HOME`, default `/opt/orfs/flow`).
 
 The test command (what CI runs, through `.ci/run`):
 
-    make lint test elab
+    make lint test elab coverage
 
 `.ci/run` installs the Debian and Python packages it needs, checks the EDA
 tools and the Verilator version, and runs the three targets with
@@ -56,9 +56,19 @@ tools and the Verilator version, and runs the three targets with
 - `make elab`: Yosys reads the synthesis view and fails on a latch, a
   combinational loop, an undriven or multiply driven net, an initial value, a
   variable that is never assigned or a memory over 4096 bits.
+- `make coverage`: every testbench rebuilt with Verilator line coverage
+  (seed 1); line and branch coverage of `rtl/` per file and in total,
+  against the specification's 90 %. No exclusions: the simulation-only
+  checker code at the end of each module is counted too.
+- `make formal`: SymbiYosys runs of `flow/formal/*.sby` (proofs of the
+  crossing primitives' assertions and their cover runs); fails unless every
+  run passes. Outside CI for now (known issues).
 - `make cases`: regenerate `tests/cases/` from the model.
 - `make pnr`: the OpenROAD flow on ASAP7 with `flow/config.mk` (release
-  sign-off, outside CI).
+  sign-off, outside CI); `PNR_STEP=<step>` stops at a flow step.
+- `make pnr-gls`: after `make pnr`, the routed netlist in Icarus from X: a
+  reset check (every output known, enables off) and `top_time` on the
+  netlist.
 
 ## Status
 
@@ -69,7 +79,7 @@ block with IRQ, schedule table with scrub and arbitration, schedule scanner,
 sensor conditioning with its fault checks, fuzzy inference engine with the
 shared divider, and the output stage.
 
-`make lint`, `make test` and `make elab` pass. Every testbench listed in the
+`make lint`, `make test`, `make elab` and `make coverage` pass. Every testbench listed in the
 verification plan (`doc/verification.rst`) runs in Verilator 5.052 and in
 Icarus 13. Figures measured by `make test` (targets from the specification):
 
@@ -90,8 +100,24 @@ at most 0.61 LSB over the `top_fuzzy` points and 1.38 LSB over the unit
 test's parameter sets (reported by `tests/model/gen_cases.py` in the case
 files' headers; not a pass criterion).
 
-`.ci/run` on an 8-core machine took about 4 minutes (lint 4 s, test 229 s,
-elab 3 s).
+Coverage (`make coverage`, all 18 testbenches, seed 1): 95.2 % of line
+points and 98.9 % of branch points of `rtl/`, checker code included;
+target 90 %.
+
+Formal (`make formal`, about 4.5 minutes): proved unbounded (abc pdr or
+k-induction) with the environment assumptions written in
+`flow/formal/fv_domain_reset.sv` (free asynchronous clocks, each reset at
+least its minimum length): every assertion of `feed_cdc_handshake` with
+three harness checks (no torn capture, req falls only after ack, a capture
+only on synchronized req with ack low); every assertion of `feed_cdc_fifo`
+but one; `feed_sync_bit` in four configurations; `feed_rst_sync` at the
+three hold lengths. Each proof has a cover run showing that transfers,
+reads, a full FIFO and resets in operation are reachable. A planted
+holding-register bug (a copy of the RTL) fails the handshake proof in 4 s.
+
+Layout sign-off runs: the routed netlist passes `make pnr-gls` (X-start
+reset check on seeds 1 to 3, and `top_time` with the same figures as the
+RTL: 12,030 reads, no torn read); zero-delay simulation, no SDF.
 
 Layout. One run of the stock OpenROAD flow with `flow/config.mk`, invoked
 as `make pnr` invokes it (outside CI, on 4 cores, about 50 minutes, 14 GB at
@@ -99,9 +125,7 @@ its peak), on the RTL as it is here: 45,213 instances with the three
 fakeram7_256x32 macros, 40.6 % utilization; setup worst slack +877 ps at the
 slow corner (WC) and hold worst slack +14.7 ps at the fast corner (BC), with
 every clock at its specified period and delays on all ports; total negative
-slack 0; no detailed-route DRC violation and no antenna violation. The
-netlist checks that complete the `pnr` sign-off are not built yet (known
-issues).
+slack 0; no detailed-route DRC violation and no antenna violation.
 
 ## Known issues
 
@@ -110,11 +134,14 @@ weaknesses found in review, a line and a reason each. A failing test is
 written as "Failing test `name`: reason"; `make test` reads this list and
 reports such a test as KNOWN instead of failing. There is none today.
 
-- Sign-off target `make coverage` (90 % line and branch, cover points) is not built yet: the release's verification plan names it; no coverage has been measured.
-- Sign-off target `make formal` is not built yet: no SymbiYosys proof has run. The key handshake and FIFO properties exist as immediate assertions that Yosys reads as formal checks (`read_slang --no-synthesis-define`), and as concurrent SVA run in Verilator.
+- `make formal` fails: the FIFO assertion "no write when full" (`feed_cdc_fifo`) is not proved at the product depth of 16 (abc pdr did not close it in 15 minutes; the run stops at 60 s); best result: proved once at depth 4 with 1-bit beats in 277 s. Closing it needs the cross-domain pointer relation written as harness invariants. `make formal` is therefore not in CI yet.
+- The formal runs do not model metastability or bit skew (a synchronizer samples exactly) and do not check liveness (no deadlock); the deadlock watchdogs of the unit tests cover that in simulation only.
 - Sign-off target `make mutants` (30 one-line faults, table, survivors) is not built yet; only the deliberate test bugs listed in the verification plan have been run.
-- `make pnr` sign-off is incomplete: the synthesized netlist has not been simulated (one top-level test, and X start in Icarus with every control output known after reset).
-- CI time on a 2-core machine is estimated at about 12 minutes with one seed, over the ten-minute aim; only the 8-core time (4 minutes, two seeds) has been measured.
+- `make pnr` and `make pnr-gls` run outside CI (about 50 and 7 minutes); the layout figures above come from one run and are not checked again on each landing.
+- The gate-level runs are zero-delay: no SDF annotation and no timing checks in simulation.
+- Coverage counts the simulation-only checker code and has no exclusions yet; the 20 missed line points are listed by `make coverage` (`uncovered.txt`), most in checker code or unreachable defaults of full case statements.
+- `make formal` covers the crossing primitives only; the scrub-before-serve and outputs-never-unknown properties that the verification plan lists are not in it yet (they are checked by assertions in simulation).
+- CI time on a 2-core machine is estimated, not measured, at about 25 minutes with one seed (lint, test, elab, coverage), over the ten-minute aim; only 8-core times have been measured.
 - The AXI4-Lite master model has no reset handling: a transfer cut by a core reset would hang until its timeout, so `top_resets` drives the model idle by hierarchical reference.
 - `top_faults` and `top_resets` read a few internal signals of `feed_fuzzy` and `feed_regs` by hierarchical reference as timing markers and for one cover point; renaming them breaks those testbenches.
 - After a sample-domain reset alone, `top_resets` checks the beats sent before the reset within a bound (at most 19 lost: skid buffer, FIFO, read register), not exactly; there is no top-level beat scoreboard.
