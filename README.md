@@ -115,6 +115,9 @@ three hold lengths. Each proof has a cover run showing that transfers,
 reads, a full FIFO and resets in operation are reachable. A planted
 holding-register bug (a copy of the RTL) fails the handshake proof in 4 s.
 
+`.ci/run` on an 8-core machine, seeds 1 and 2: about 15 minutes (lint 6 s,
+test 430 s, elab 5 s, coverage 438 s).
+
 Layout sign-off runs: the routed netlist passes `make pnr-gls` (X-start
 reset check on seeds 1 to 3, and `top_time` with the same figures as the
 RTL: 12,030 reads, no torn read); zero-delay simulation, no SDF.
@@ -141,7 +144,7 @@ reports such a test as KNOWN instead of failing. There is none today.
 - The gate-level runs are zero-delay: no SDF annotation and no timing checks in simulation.
 - Coverage counts the simulation-only checker code and has no exclusions yet; the 20 missed line points are listed by `make coverage` (`uncovered.txt`), most in checker code or unreachable defaults of full case statements.
 - `make formal` covers the crossing primitives only; the scrub-before-serve and outputs-never-unknown properties that the verification plan lists are not in it yet (they are checked by assertions in simulation).
-- CI time on a 2-core machine is estimated, not measured, at about 25 minutes with one seed (lint, test, elab, coverage), over the ten-minute aim; only 8-core times have been measured.
+- CI takes about 15 minutes on 8 cores (measured) and is estimated, not measured, at about 50 minutes on 2 cores with one seed: over the half-hour aim there; `make coverage` rebuilds every testbench with coverage instead of reusing the test builds.
 - The AXI4-Lite master model has no reset handling: a transfer cut by a core reset would hang until its timeout, so `top_resets` drives the model idle by hierarchical reference.
 - `top_faults` and `top_resets` read a few internal signals of `feed_fuzzy` and `feed_regs` by hierarchical reference as timing markers and for one cover point; renaming them breaks those testbenches.
 - After a sample-domain reset alone, `top_resets` checks the beats sent before the reset within a bound (at most 19 lost: skid buffer, FIFO, read register), not exactly; there is no top-level beat scoreboard.
