@@ -39,7 +39,7 @@ The test command (what CI runs, through `.ci/run`):
     make lint test elab coverage
 
 `.ci/run` installs the Debian and Python packages it needs, checks the EDA
-tools and the Verilator version, and runs the three targets with
+tools and the Verilator version, and runs the four targets with
 `-j$(nproc)`, seeds `1 2` on six or more cores and `1` below that.
 
 - `make lint`: Verilator `-Wall` with every module as top, slang
@@ -104,7 +104,8 @@ Coverage (`make coverage`, all 18 testbenches, seed 1): 95.2 % of line
 points and 98.9 % of branch points of `rtl/`, checker code included;
 target 90 %.
 
-Formal (`make formal`, about 4.5 minutes): proved unbounded (abc pdr or
+Formal (`make formal`, about 7 minutes; the target fails on one FIFO
+property, see known issues): proved unbounded (abc pdr or
 k-induction) with the environment assumptions written in
 `flow/formal/fv_domain_reset.sv` (free asynchronous clocks, each reset at
 least its minimum length): every assertion of `feed_cdc_handshake` with
@@ -118,10 +119,6 @@ holding-register bug (a copy of the RTL) fails the handshake proof in 4 s.
 `.ci/run` on an 8-core machine, seeds 1 and 2: about 15 minutes (lint 6 s,
 test 430 s, elab 5 s, coverage 438 s).
 
-Layout sign-off runs: the routed netlist passes `make pnr-gls` (X-start
-reset check on seeds 1 to 3, and `top_time` with the same figures as the
-RTL: 12,030 reads, no torn read); zero-delay simulation, no SDF.
-
 Layout. One run of the stock OpenROAD flow with `flow/config.mk`, invoked
 as `make pnr` invokes it (outside CI, on 4 cores, about 50 minutes, 14 GB at
 its peak), on the RTL as it is here: 45,213 instances with the three
@@ -129,6 +126,10 @@ fakeram7_256x32 macros, 40.6 % utilization; setup worst slack +877 ps at the
 slow corner (WC) and hold worst slack +14.7 ps at the fast corner (BC), with
 every clock at its specified period and delays on all ports; total negative
 slack 0; no detailed-route DRC violation and no antenna violation.
+
+The routed netlist passes `make pnr-gls` (X-start
+reset check on seeds 1 to 3, and `top_time` with the same figures as the
+RTL: 12,030 reads, no torn read); zero-delay simulation, no SDF.
 
 ## Known issues
 
